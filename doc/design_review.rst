@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second reading of the plan and the
+requirements added cases 13 to 16. Each row gives the failing case, its
+severity, the fix or the reason for none, and the test or run that covers it.
+A covering test named here is in ``dv/tests/tests.txt`` unless the row says
+it is not written yet; its current result is in the README's known-issues
+list when it fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - A ``NODE_WR`` of generation 1's base on a node that generation 0 still
+       uses rewrites the whole word, base 0 included, because the SRAMs have
+       no write mask. The same holds for visibility bits.
+     - high
+     - Per-generation fields sit in storage of their own: two child-base
+       SRAMs per level, two visibility SRAMs per tree, root registers per
+       generation.
+     - ``finding1_base_write`` (top level). The formal proof that
+       per-generation storage ``g`` is written only while ``LIVE[g]`` is zero
+       is not written yet.
+   * - 2
+     - After a ``COMMIT``, an ``ACT_WR`` to an action index that only the old
+       generation still reaches lands while old keys are in flight, and an
+       old key returns the new action.
+     - high
+     - Every table write waits for ``LIVE[not C]`` to reach zero, shared
+       words included.
+     - ``finding2_commit_backpressure`` (top level), ``gen`` unit tests.
+   * - 3
+     - A scrubber that always has an operation waiting keeps the forced share
+       on and stalls a full-rate key stream, and a waiting scrub blocks host
+       writes.
+     - high
+     - Only host operations force slots. Scrubs use natural gaps, and a host
+       operation displaces a scrub that has not read yet.
+     - Not built yet (no scrubber). The rule is in the specification.
+   * - 4
+     - SECDED correction, an 8:1 field select and a compare in one cycle take
+       about 2.8 ns at the slow corner against 1.667 ns.
+     - high
+     - Segmented SECDED with the syndrome right after the SRAM, chunked
+       compares against every field in parallel with the field id selecting
+       afterwards, precomputed child addresses, four-cycle bucket stages.
+     - ``make synth`` timing at the slow corner: not run yet.
+   * - 5
+     - The 32K-rule ACL-style table does not fit the default memories, and
+       costs about 68 bytes per rule.
+     - high
+     - Constant level-depth table, a separate leaf SRAM, a fixed match type
+       per field for compact slots, push-up in the builder.
+     - ``builder_fit`` (builder), loading a fitted table at the top level:
+       see the README for the figures reached.
+   * - 6
+     - The action read and the counter update start together, so an
+       uncorrectable action word cannot move the hit to the fail-closed
+       counter.
+     - medium
+     - The counter update starts after the action word is corrected.
+     - Not built yet (no counters). The action part is covered by
+       ``finding11_malformed``.
+   * - 7
+     - A result FIFO sized to the latency alone has no room for the credit
+       loop and stalls every 65 keys.
+     - medium
+     - FIFO depth is the next power of two at or above latency plus credit
+       loop plus one, checked by an RTL assertion.
+     - ``finding7_fifo`` and ``throughput_200k`` on the default build, whose
+       latency plus loop is exactly 64.
+   * - 8
+     - A read-and-clear or ``COMMIT`` whose completion write fails runs again
+       on restart.
+     - high
+     - The engine keeps executed completions until their write responses
+       arrive, rewrites them on restart and resumes after them.
+     - ``upd`` unit tests (case A of row 13). The read-and-clear part waits
+       for the counters.
+   * - 9
+     - With keys in 119 of 120 cycles, a write after a ``COMMIT`` waits for
+       the drain and then for a gap, up to about 195 cycles.
+     - high
+     - The forced share runs while a host operation waits on the interlock;
+       the write-rate test programs ``UPD_SHARE`` and states it.
+     - Write-rate test: not written yet.
+   * - 10
+     - A counter read under gaps of one parity never gets a free cycle of the
+       other copy.
+     - medium
+     - A forced share takes two adjacent slots while a counter operation
+       waits.
+     - Not built yet (no counters).
+   * - 11
+     - An out-of-range child index or level was missing from the malformed
+       list, so the lookup silently missed.
+     - low
+     - The malformed list covers indices, levels and bucket indices.
+     - ``finding11_malformed`` (top level), ``tree_malformed`` (unit).
+   * - 12
+     - Two ``COMMIT`` descriptors with no key between them leave the
+       generation bit unchanged, and a checker that expects one change per
+       ``COMMIT`` fails falsely.
+     - low
+     - The checker tracks commit epochs.
+     - ``finding12_back_to_back_commit`` (top level).
+   * - 13
+     - ``NODE_WR`` at k, ``COMMIT`` at k+1. k's completion write fails after
+       the ``COMMIT`` has executed. Resuming "after that descriptor" runs the
+       ``COMMIT`` again and flips back to the old generation.
+     - high
+     - Completions of executed descriptors are kept (at most four, with
+       readback data) until their write responses; on restart they are all
+       rewritten and execution resumes after the last executed descriptor.
+     - ``upd`` unit tests, case A.
+   * - 14
+     - A fetch error or bad descriptor at k with a ``COMMIT`` at k+1 already
+       prefetched. Restarting at the next descriptor commits half a change,
+       and a stale prefetched copy of k+1 may run.
+     - high
+     - Every halt discards prefetched descriptors. ``CMD_CONS`` holds the
+       failed index and the host writes it before ``RESUME``, so k can be
+       retried or replaced and is fetched again.
+     - ``upd`` unit tests, case B.
+   * - 15
+     - Overflow entries carry no ECC, so a flipped bit in a DENY entry lets a
+       lower-priority PERMIT win with no error raised.
+     - high
+     - Overflow entries will carry SECDED check bits, be corrected in the
+       compare pipeline, fail closed when uncorrectable and be scrubbed.
+     - Not built yet (no overflow bank). The rule is in the specification
+       and the case in the test plan.
+   * - 16
+     - With gaps every 120 cycles, all at one parity, the scrubber never
+       reaches one counter copy.
+     - medium
+     - When a counter scrub waits for the other parity, the key port is held
+       for the cycle after a natural gap.
+     - Not built yet (no counters, no scrubber). The rule is in the
+       specification and the case in the test plan.
