@@ -1,0 +1,1 @@
+dv/unit/common/cla_common_tb.sv

@@ -1,0 +1,204 @@
+// Single-port RAM: flops up to FLOP_BITS_MAX bits, fakeram7 macros above
+//
+// A read returns its word on the next cycle, and o_rdata holds it until the
+// next read. A write leaves o_rdata alone. Large arrays are tiled from one
+// macro type, picked at elaboration for the fewest unused bits and then the
+// fewest macros. The row of the last read selects the read data.
+module cla_ram_sp #(
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_cs,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  // Macros the wrapper may use, all 1-port without a write mask. The 64-word
+  // fakeram7 macros are left out because a deep array tiled from them needs a
+  // read select of up to 128 inputs ahead of the syndrome tree.
+  localparam int unsigned MACROS = 5;
+  localparam int unsigned MACRO_2048X39 = 0;
+  localparam int unsigned MACRO_256X256 = 1;
+  localparam int unsigned MACRO_256X34 = 2;
+  localparam int unsigned MACRO_256X32 = 3;
+  localparam int unsigned MACRO_128X64 = 4;
+  localparam int unsigned MACRO_DEPTH[MACROS] = '{2048, 256, 256, 256, 128};
+  localparam int unsigned MACRO_WIDTH[MACROS] = '{39, 256, 34, 32, 64};
+
+  function automatic int unsigned tile_count(input int unsigned depth, input int unsigned width);
+    return ((WIDTH + width - 1) / width) * ((DEPTH + depth - 1) / depth);
+  endfunction
+
+  function automatic int unsigned pick_macro();
+    longint unsigned waste;
+    longint unsigned best_waste;
+    int unsigned count;
+    int unsigned best_count;
+    int unsigned best;
+    best = 0;
+    best_waste = 0;
+    best_count = 0;
+    for (int unsigned m = 0; m < MACROS; m++) begin
+      count = tile_count(MACRO_DEPTH[m], MACRO_WIDTH[m]);
+      waste = longint'(count) * MACRO_DEPTH[m] * MACRO_WIDTH[m] - longint'(WIDTH) * DEPTH;
+      if (m == 0 || waste < best_waste || (waste == best_waste && count < best_count)) begin
+        best = m;
+        best_waste = waste;
+        best_count = count;
+      end
+    end
+    return best;
+  endfunction
+
+  if (WIDTH < 1 || DEPTH < 1) begin : g_bad_size
+    $error("cla_ram_sp needs WIDTH and DEPTH of at least 1");
+  end
+
+  if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    // An address past DEPTH reads zero, so the netlist has a defined value
+    always_ff @(posedge i_clk) begin
+      if (i_cs && i_we) mem[i_addr] <= i_wdata;
+      if (i_cs && !i_we) rdata_r <= 32'(i_addr) < DEPTH ? mem[i_addr] : '0;
+    end
+
+    assign o_rdata = rdata_r;
+
+  end else begin : g_macros
+    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned MACRO_D = MACRO_DEPTH[MACRO];
+    localparam int unsigned MACRO_W = MACRO_WIDTH[MACRO];
+    localparam int unsigned MACRO_AW = $clog2(MACRO_D);
+    localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+    localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+    localparam int unsigned PAD_W = COLS * MACRO_W;
+    localparam int unsigned ROW_SLOTS = ROWS == 1 ? 1 : 1 << (ADDR_W - MACRO_AW);
+
+    logic [MACRO_AW-1:0] macro_addr;
+    logic [   PAD_W-1:0] wdata;
+    logic [    ROWS-1:0] row_cs;
+    // Columns past WIDTH are written with zeros and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [   PAD_W-1:0] row_rdata  [ROW_SLOTS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Zero-padded address and data
+    if (ADDR_W >= MACRO_AW) begin : g_addr
+      assign macro_addr = i_addr[MACRO_AW-1:0];
+    end else begin : g_addr_pad
+      assign macro_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, i_addr};
+    end
+
+    always_comb begin
+      wdata = '0;
+      wdata[WIDTH-1:0] = i_wdata;
+    end
+
+    // Row decode and read select
+    if (ROWS == 1) begin : g_one_row
+      assign row_cs  = i_cs;
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end else begin : g_rows
+      localparam int unsigned ROW_W = ADDR_W - MACRO_AW;
+
+      logic [ROW_W-1:0] row;
+      logic [ROW_W-1:0] read_row_r;
+
+      assign row = i_addr[ADDR_W-1:MACRO_AW];
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_cs
+        assign row_cs[r] = i_cs && (row == ROW_W'(r));
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_cs && !i_we) read_row_r <= row;
+      end
+
+      assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+    end
+
+    // Rows past the last one read as zero, to give the select a value for
+    // every address
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_empty_row
+      assign row_rdata[r] = '0;
+    end
+
+    // Macro tiles
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (MACRO == MACRO_2048X39) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_cs[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end else if (MACRO == MACRO_256X256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_cs[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end else if (MACRO == MACRO_256X34) begin : g_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_cs[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end else if (MACRO == MACRO_256X32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_cs[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end else if (MACRO == MACRO_128X64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_cs[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The owner's control state is random until its first reset edge, so the
+  // checks start at the second clock edge.
+  bit checking;
+
+  initial checking = 1'b0;
+
+  always @(posedge i_clk) checking <= 1'b1;
+
+  a_addr_range :
+  assert property (@(posedge i_clk) checking && i_cs |-> 32'(i_addr) < DEPTH);
+
+  a_read_hold :
+  assert property (@(posedge i_clk) checking && !(i_cs && !i_we) |=> $stable(o_rdata));
+`endif
+
+endmodule
