@@ -46,7 +46,9 @@ module cla_ecc_syn
   );
 
   always_comb begin
-    a_clean_word : assert final (reencoded !== i_word || o_syndrome == '0);
+    if (!$isunknown(i_word)) begin
+      a_clean_word : assert final (reencoded !== i_word || o_syndrome == '0);
+    end
   end
 `endif
 

@@ -1,0 +1,1 @@
+dv/unit/key/cla_key_tb.sv

@@ -1,0 +1,1 @@
+dv/unit/res/cla_res_tb.sv
