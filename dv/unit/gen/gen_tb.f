@@ -1,0 +1,1 @@
+dv/unit/gen/cla_gen_tb.sv
