@@ -1,0 +1,1 @@
+dv/unit/bkt/cla_bkt_tb.sv

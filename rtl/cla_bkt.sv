@@ -1,0 +1,474 @@
+// Bucket unit of one tree
+//
+// The tree hands over a merged bucket and a slot mask at B0. Stage j reads
+// slot j of that bucket at B0+j when its mask bit is set, and the visibility
+// word of the key's generation is read at B0 beside stage 0. The running best
+// then moves from stage to stage by register, so o_best comes out at
+// B0+BUCKET_STAGES+3. Table operations wait in one access register for a
+// cycle in which every SRAM they touch has no lookup.
+module cla_bkt
+  import cla_pkg::*;
+  import cla_ecc_pkg::*;
+#(
+    parameter int unsigned NUM_TREES     = 4,
+    parameter int unsigned NODE_STAGES   = 12,
+    parameter int unsigned BUCKET_STAGES = 8,
+    parameter int unsigned TREE_ID       = 0
+) (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  tree_out_t                                i_in,
+    input  logic      [BUCKET_STAGES-1:0][KEY_W-1:0] i_stage_key,
+    output best_t                                    o_best,
+    input  logic                                     i_acc_valid,
+    input  acc_op_t                                  i_acc_op,
+    output logic                                     o_acc_ready,
+    output logic                                     o_ret_valid,
+    output acc_ret_t                                 o_ret,
+    output logic                                     o_clear_done
+);
+
+  localparam int unsigned BUCKETS = buckets(NUM_TREES, BUCKET_STAGES);
+  localparam int unsigned ADDR_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1;
+  localparam int unsigned STAGE_SEL_W = $clog2(BUCKET_STAGES);
+  localparam int unsigned SLOT_WORD_W = ecc_word_w(SLOT_W);
+  localparam int unsigned VIS_W = BUCKET_STAGES;
+  localparam int unsigned VIS_WORD_W = ecc_word_w(VIS_W);
+  localparam int unsigned VIS_CHECK_W = ecc_check_w(VIS_W);
+
+  // ---------------------------------------------------------------------------
+  // Memory clear
+  // ---------------------------------------------------------------------------
+  logic              clearing_r;
+  logic              clear_done_r;
+  logic [ADDR_W-1:0] clear_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r   <= 1'b1;
+      clear_done_r <= 1'b0;
+      clear_addr_r <= '0;
+    end else if (clearing_r) begin
+      if (clear_addr_r == ADDR_W'(BUCKETS - 1)) begin
+        clearing_r   <= 1'b0;
+        clear_done_r <= 1'b1;
+      end else begin
+        clear_addr_r <= clear_addr_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_clear_done = clear_done_r;
+
+  // ---------------------------------------------------------------------------
+  // Lookup entry at B0
+  // ---------------------------------------------------------------------------
+  logic                     bucket_ok;
+  logic                     holds_leaf;
+  logic                     bad_bucket;
+  logic [BUCKET_STAGES-1:0] stage_select;
+
+  assign bucket_ok = i_in.bucket < BUCKET_W'(BUCKETS);
+  assign holds_leaf = i_in.valid && i_in.hit && !i_in.error && bucket_ok;
+  assign bad_bucket = i_in.valid && i_in.hit && !i_in.error && !bucket_ok;
+  assign stage_select = holds_leaf ? i_in.slot_mask[BUCKET_STAGES-1:0] : '0;
+
+  if (BUCKET_STAGES < MASK_W) begin : g_mask_unused
+    // Mask bits past the last stage are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_mask;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_mask = ^i_in.slot_mask[MASK_W-1:BUCKET_STAGES];
+  end
+
+  // Bucket of the lookup at each stage's address cycle
+  logic [ADDR_W-1:0] stage_bucket[BUCKET_STAGES];
+
+  assign stage_bucket[0] = i_in.bucket[ADDR_W-1:0];
+
+  for (genvar j = 1; j < BUCKET_STAGES; j++) begin : g_bucket
+    always_ff @(posedge i_clk) begin
+      stage_bucket[j] <= stage_bucket[j-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access register
+  // ---------------------------------------------------------------------------
+  logic                   acc_busy_r;
+  logic                   acc_applied_r;
+  logic                   acc_to_vis_r;
+  logic                   acc_slot_write_r;
+  logic                   acc_vis_write_r;
+  logic                   acc_read_r;
+  logic [STAGE_SEL_W-1:0] acc_stage_r;
+  logic                   acc_gen_r;
+  logic [     ADDR_W-1:0] acc_index_r;
+  logic [SLOT_WORD_W-1:0] acc_slot_word_r;
+  logic [ VIS_WORD_W-1:0] acc_vis_word_r;
+
+  logic                   acc_load;
+  logic [SLOT_WORD_W-1:0] slot_encoded;
+  logic [ VIS_WORD_W-1:0] vis_encoded;
+  logic [SLOT_WORD_W-1:0] slot_flip;
+  logic [ VIS_WORD_W-1:0] vis_flip;
+
+  assign acc_load = i_acc_valid && o_acc_ready;
+
+  // The clear flag belongs to counter reads and has no meaning here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_clear = i_acc_op.clear;
+
+  cla_ecc_enc #(
+      .DATA_W(SLOT_W)
+  ) u_slot_enc (
+      .i_data(i_acc_op.data_a[SLOT_W-1:0]),
+      .o_word(slot_encoded)
+  );
+
+  cla_ecc_enc #(
+      .DATA_W(VIS_W)
+  ) u_vis_enc (
+      .i_data(i_acc_op.data_b[VIS_W-1:0]),
+      .o_word(vis_encoded)
+  );
+
+  // Injected errors flip data bit 0, or bits 0 and 1, after encoding
+  always_comb begin
+    slot_flip = '0;
+    vis_flip  = '0;
+    if (i_acc_op.inject == INJECT_SINGLE || i_acc_op.inject == INJECT_DOUBLE) begin
+      slot_flip[0] = 1'b1;
+      vis_flip[0]  = 1'b1;
+    end
+    if (i_acc_op.inject == INJECT_DOUBLE) begin
+      slot_flip[1] = 1'b1;
+      vis_flip[1]  = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_load) begin
+      acc_to_vis_r     <= i_acc_op.table_sel == TBL_VIS;
+      acc_slot_write_r <= i_acc_op.table_sel == TBL_SLOT && i_acc_op.write_a;
+      acc_vis_write_r  <= i_acc_op.write_b;
+      acc_read_r       <= i_acc_op.read;
+      acc_stage_r      <= i_acc_op.stage[STAGE_SEL_W-1:0];
+      acc_gen_r        <= i_acc_op.gen;
+      acc_index_r      <= i_acc_op.index[ADDR_W-1:0];
+      acc_slot_word_r  <= slot_encoded ^ slot_flip;
+      acc_vis_word_r   <= vis_encoded ^ vis_flip;
+    end
+  end
+
+  // Free-cycle rule
+  logic [BUCKET_STAGES-1:0] stage_lookup_read;
+  logic                     vis_lookup_read;
+  logic                     slot_touch;
+  logic                     slot_free;
+  logic                     vis_read_touch;
+  logic                     vis_free;
+  logic                     acc_apply;
+  logic [BUCKET_STAGES-1:0] stage_apply;
+  logic [              1:0] vis_apply;
+
+  assign vis_lookup_read = holds_leaf;
+  assign slot_touch = !acc_to_vis_r && (acc_slot_write_r || acc_read_r);
+  assign slot_free = !stage_lookup_read[acc_stage_r];
+  assign vis_read_touch = acc_to_vis_r && acc_read_r;
+
+  // A visibility read shares the syndrome path with the lookup's read, so it
+  // needs a cycle without any visibility read. A write needs only its SRAM.
+  assign vis_free = vis_read_touch ? !vis_lookup_read : !(vis_lookup_read && i_in.gen == acc_gen_r);
+
+  assign acc_apply = acc_busy_r && !acc_applied_r
+                     && (!slot_touch || slot_free)
+                     && (!(acc_vis_write_r || vis_read_touch) || vis_free);
+
+  for (genvar j = 0; j < BUCKET_STAGES; j++) begin : g_stage_apply
+    assign stage_apply[j] = acc_apply && slot_touch && acc_stage_r == STAGE_SEL_W'(j);
+  end
+
+  for (genvar g = 0; g < 2; g++) begin : g_vis_apply
+    assign vis_apply[g] = acc_apply && (acc_vis_write_r || vis_read_touch) && acc_gen_r == 1'(g);
+  end
+
+  // Return: a write reports in the cycle after it lands, a read once corrected
+  logic                         read_1_r;
+  logic                         read_2_r;
+  logic                         ret_valid_r;
+  acc_ret_t                     ret_r;
+  logic     [       SLOT_W-1:0] stage_read_data          [BUCKET_STAGES];
+  logic     [BUCKET_STAGES-1:0] stage_read_corrected;
+  logic     [BUCKET_STAGES-1:0] stage_read_uncorrectable;
+  logic     [        VIS_W-1:0] vis_data;
+  logic                         vis_corrected;
+  logic                         vis_uncorrectable;
+  acc_ret_t                     ret_nxt;
+
+  always_comb begin
+    ret_nxt = '0;
+    if (acc_to_vis_r) begin
+      ret_nxt.data[VIS_W-1:0] = vis_data;
+      ret_nxt.corrected       = vis_corrected;
+      ret_nxt.uncorrectable   = vis_uncorrectable;
+    end else begin
+      ret_nxt.data[SLOT_W-1:0] = stage_read_data[acc_stage_r];
+      ret_nxt.corrected        = stage_read_corrected[acc_stage_r];
+      ret_nxt.uncorrectable    = stage_read_uncorrectable[acc_stage_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_busy_r    <= 1'b0;
+      acc_applied_r <= 1'b0;
+      read_1_r      <= 1'b0;
+      read_2_r      <= 1'b0;
+      ret_valid_r   <= 1'b0;
+    end else begin
+      read_1_r    <= acc_apply && acc_read_r;
+      read_2_r    <= read_1_r;
+      ret_valid_r <= (acc_apply && !acc_read_r) || read_2_r;
+      if (acc_load) begin
+        acc_busy_r    <= 1'b1;
+        acc_applied_r <= 1'b0;
+      end else if (ret_valid_r) begin
+        acc_busy_r    <= 1'b0;
+        acc_applied_r <= 1'b0;
+      end else if (acc_apply) begin
+        acc_applied_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_2_r) ret_r <= ret_nxt;
+    else if (acc_apply) ret_r <= '0;
+  end
+
+  assign o_acc_ready = clear_done_r && !acc_busy_r;
+  assign o_ret_valid = ret_valid_r;
+  assign o_ret       = ret_r;
+
+  // ---------------------------------------------------------------------------
+  // Visibility SRAMs, read with stage 0
+  // ---------------------------------------------------------------------------
+  logic [VIS_WORD_W-1:0] vis_rdata      [2];
+  logic                  vis_read_gen_r;
+
+  for (genvar g = 0; g < 2; g++) begin : g_vis
+    logic                  ram_cs;
+    logic                  ram_we;
+    logic                  lookup_read;
+    logic [    ADDR_W-1:0] ram_addr;
+    logic [VIS_WORD_W-1:0] ram_wdata;
+
+    assign lookup_read = vis_lookup_read && i_in.gen == 1'(g);
+    assign ram_cs = clearing_r || lookup_read || vis_apply[g];
+    assign ram_we = clearing_r || (vis_apply[g] && acc_vis_write_r);
+    assign ram_addr = clearing_r ? clear_addr_r
+                                 : (lookup_read ? i_in.bucket[ADDR_W-1:0] : acc_index_r);
+    assign ram_wdata = clearing_r ? '0 : acc_vis_word_r;
+
+    cla_ram_sp #(
+        .WIDTH(VIS_WORD_W),
+        .DEPTH(BUCKETS)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_cs   (ram_cs),
+        .i_we   (ram_we),
+        .i_addr (ram_addr),
+        .i_wdata(ram_wdata),
+        .o_rdata(vis_rdata[g])
+    );
+
+    // Assertions
+`ifndef SYNTHESIS
+    a_one_user :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(lookup_read && vis_apply[g]) && !(clearing_r && (lookup_read || vis_apply[g])));
+`endif
+  end
+
+  always_ff @(posedge i_clk) begin
+    vis_read_gen_r <= vis_lookup_read ? i_in.gen : acc_gen_r;
+  end
+
+  // Syndrome at B0+1, correction at B0+2
+  logic [ VIS_WORD_W-1:0] vis_word;
+  logic [VIS_CHECK_W-1:0] vis_syndrome;
+  logic [VIS_CHECK_W-1:0] vis_syndrome_r;
+  logic [      VIS_W-1:0] vis_stored_r;
+
+  assign vis_word = vis_read_gen_r ? vis_rdata[1] : vis_rdata[0];
+
+  cla_ecc_syn #(
+      .DATA_W(VIS_W)
+  ) u_vis_syn (
+      .i_word    (vis_word),
+      .o_syndrome(vis_syndrome)
+  );
+
+  always_ff @(posedge i_clk) begin
+    vis_syndrome_r <= vis_syndrome;
+    vis_stored_r   <= vis_word[VIS_W-1:0];
+  end
+
+  cla_ecc_fix #(
+      .DATA_W(VIS_W)
+  ) u_vis_fix (
+      .i_word         ({VIS_CHECK_W'(0), vis_stored_r}),
+      .i_syndrome     (vis_syndrome_r),
+      .o_data         (vis_data),
+      .o_corrected    (vis_corrected),
+      .o_uncorrectable(vis_uncorrectable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lookup head, B0 to B0+3
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic valid;
+    logic leaf;
+    logic error;
+    logic malformed;
+    logic corrected;
+  } head_t;
+
+  head_t             head_1_r;
+  head_t             head_2_r;
+  best_t             head_best_r;
+  logic  [VIS_W-1:0] head_visible_r;
+  head_t             head_in;
+  best_t             head_best_nxt;
+
+  always_comb begin
+    head_in.valid     = i_in.valid;
+    head_in.leaf      = holds_leaf;
+    head_in.error     = i_in.valid && (i_in.error || bad_bucket);
+    head_in.malformed = i_in.valid && (i_in.error ? i_in.malformed : bad_bucket);
+    head_in.corrected = i_in.valid && i_in.corrected;
+  end
+
+  always_comb begin
+    head_best_nxt           = '0;
+    head_best_nxt.valid     = head_2_r.valid;
+    head_best_nxt.error     = head_2_r.error || (head_2_r.leaf && vis_uncorrectable);
+    head_best_nxt.malformed = head_2_r.malformed;
+    head_best_nxt.corrected = head_2_r.corrected || (head_2_r.leaf && vis_corrected);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_1_r <= '0;
+      head_2_r <= '0;
+    end else begin
+      head_1_r <= head_in;
+      head_2_r <= head_1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_best_r <= head_best_nxt;
+    if (!i_rst_n) head_best_r.valid <= 1'b0;
+    head_visible_r <= vis_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages
+  // ---------------------------------------------------------------------------
+  best_t chain[BUCKET_STAGES+1];
+
+  assign chain[0] = head_best_r;
+
+  for (genvar j = 0; j < BUCKET_STAGES; j++) begin : g_stage
+    cla_bkt_stage #(
+        .STAGE(j),
+        .DEPTH(BUCKETS)
+    ) u_stage (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_select            (stage_select[j]),
+        .i_bucket            (stage_bucket[j]),
+        .i_key               (i_stage_key[j]),
+        .i_visible           (head_visible_r[j]),
+        .i_prev              (chain[j]),
+        .o_best              (chain[j+1]),
+        .o_lookup_read       (stage_lookup_read[j]),
+        .i_clear             (clearing_r),
+        .i_clear_addr        (clear_addr_r),
+        .i_acc_apply         (stage_apply[j]),
+        .i_acc_write         (acc_slot_write_r),
+        .i_acc_addr          (acc_index_r),
+        .i_acc_word          (acc_slot_word_r),
+        .o_read_data         (stage_read_data[j]),
+        .o_read_corrected    (stage_read_corrected[j]),
+        .o_read_uncorrectable(stage_read_uncorrectable[j])
+    );
+  end
+
+  assign o_best = chain[BUCKET_STAGES];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if (BUCKET_STAGES < 2 || BUCKET_STAGES > MAX_BUCKET_STAGES || NUM_TREES < 1
+      || NUM_TREES > MAX_TREES || TREE_ID >= NUM_TREES || NODE_STAGES > MAX_NODE_STAGES)
+  begin : g_bad_params
+    $error("cla_bkt: parameters out of range");
+  end
+
+`ifndef SYNTHESIS
+  a_op_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid |-> o_acc_ready);
+
+  a_op_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid |-> i_acc_op.table_sel inside {TBL_SLOT, TBL_VIS});
+
+  a_op_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid && i_acc_op.table_sel == TBL_SLOT |-> 32'(i_acc_op.stage) < BUCKET_STAGES);
+
+  a_op_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid |-> 32'(i_acc_op.index) < BUCKETS);
+
+  // A read writes nothing, a visibility op names no slot word, and every op does something
+  a_op_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid |-> (i_acc_op.read || i_acc_op.write_a || i_acc_op.write_b)
+                      && !(i_acc_op.read && (i_acc_op.write_a || i_acc_op.write_b))
+                      && !(i_acc_op.table_sel == TBL_VIS && i_acc_op.write_a));
+
+  a_malformed_is_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid && i_in.malformed |-> i_in.error);
+
+  a_no_lookup_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid |-> clear_done_r);
+
+  a_clear_done_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_done_r |=> clear_done_r);
+
+  a_ret_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
+
+  a_ret_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |-> acc_busy_r);
+
+  a_best_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid |-> ##(bkt_lat(
+      BUCKET_STAGES
+  )) o_best.valid);
+
+  a_miss_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_in.valid && !i_in.hit && !i_in.error |-> ##(bkt_lat(
+      BUCKET_STAGES
+  )) o_best.valid && !o_best.hit && !o_best.error);
+`endif
+
+endmodule
