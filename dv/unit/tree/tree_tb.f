@@ -1,0 +1,1 @@
+dv/unit/tree/cla_tree_tb.sv
