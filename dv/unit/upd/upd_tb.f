@@ -1,0 +1,1 @@
+dv/unit/upd/cla_upd_tb.sv
