@@ -203,6 +203,7 @@ module cla_tree
             NODE_STAGES, root.level
         )) begin
       walk_0.kind = WALK_ERROR;
+      walk_0.malformed = 1'b1;
     end else begin
       walk_0.kind  = WALK_NODE;
       walk_0.level = root.level;

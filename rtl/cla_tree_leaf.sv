@@ -61,6 +61,7 @@ module cla_tree_leaf
   logic                     valid_1_r;
   logic                     gen_1_r;
   walk_e                    kind_1_r;
+  logic                     malformed_1_r;
   logic                     corrected_1_r;
   logic                     leaf_read_r;
   logic  [LEAF_CHECK_W-1:0] leaf_syndrome;
@@ -70,12 +71,14 @@ module cla_tree_leaf
       valid_1_r     <= 1'b0;
       gen_1_r       <= 1'b0;
       kind_1_r      <= WALK_MISS;
+      malformed_1_r <= 1'b0;
       corrected_1_r <= 1'b0;
       leaf_read_r   <= 1'b0;
     end else begin
       valid_1_r     <= i_walk.valid;
       gen_1_r       <= i_walk.gen;
       kind_1_r      <= i_walk.kind;
+      malformed_1_r <= i_walk.malformed;
       corrected_1_r <= i_walk.corrected;
       leaf_read_r   <= leaf_cs && !leaf_we;
     end
@@ -92,6 +95,7 @@ module cla_tree_leaf
   logic                     valid_2_r;
   logic                     gen_2_r;
   walk_e                    kind_2_r;
+  logic                     malformed_2_r;
   logic                     corrected_2_r;
   logic  [ LEAF_WORD_W-1:0] leaf_word_r;
   logic  [LEAF_CHECK_W-1:0] leaf_syndrome_r;
@@ -101,11 +105,13 @@ module cla_tree_leaf
       valid_2_r     <= 1'b0;
       gen_2_r       <= 1'b0;
       kind_2_r      <= WALK_MISS;
+      malformed_2_r <= 1'b0;
       corrected_2_r <= 1'b0;
     end else begin
       valid_2_r     <= valid_1_r;
       gen_2_r       <= gen_1_r;
       kind_2_r      <= kind_1_r;
+      malformed_2_r <= malformed_1_r;
       corrected_2_r <= corrected_1_r;
     end
   end
@@ -143,13 +149,17 @@ module cla_tree_leaf
           out.corrected = corrected_2_r || o_leaf_corrected;
           if (o_leaf_uncorrectable || leaf.bucket >= BUCKET_W'(BUCKETS)) begin
             out.error = 1'b1;
+            out.malformed = !o_leaf_uncorrectable;
           end else begin
             out.hit = 1'b1;
             out.bucket = leaf.bucket;
             out.slot_mask = leaf.slot_mask & STAGE_MASK;
           end
         end
-        WALK_ERROR: out.error = 1'b1;
+        WALK_ERROR: begin
+          out.error = 1'b1;
+          out.malformed = malformed_2_r;
+        end
         default: ;
       endcase
     end

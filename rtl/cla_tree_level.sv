@@ -309,6 +309,7 @@ module cla_tree_level
   walk_t                                 walk_3_r;
   logic                                  active_3_r;
   logic                                  node_error_r;
+  logic                                  node_ecc_r;
   logic   [         1:0]                 cuts_r;
   logic   [    CUTS-1:0][FIELD_ID_W-1:0] field_id_r;
   child_e [CHILDREN-1:0]                 child_type_r;
@@ -321,12 +322,14 @@ module cla_tree_level
       walk_3_r     <= '0;
       active_3_r   <= 1'b0;
       node_error_r <= 1'b0;
+      node_ecc_r   <= 1'b0;
     end else begin
       walk_3_r <= walk_2_r;
       walk_3_r.corrected <= walk_2_r.corrected ||
           (active_2_r && (o_node_corrected || base_corrected));
       active_3_r <= active_2_r;
       node_error_r <= active_2_r && (o_node_uncorrectable || base_uncorrectable || node_bad);
+      node_ecc_r   <= active_2_r && (o_node_uncorrectable || base_uncorrectable);
     end
   end
 
@@ -422,8 +425,10 @@ module cla_tree_level
     if (active_3_r) begin
       o_walk.level = '0;
       o_walk.index = '0;
+      // An uncorrectable word is reported as such even if it also looks malformed
       if (node_error_r || child_bad_r[child]) begin
         o_walk.kind = WALK_ERROR;
+        o_walk.malformed = !node_ecc_r;
       end else begin
         case (child_type_r[child])
           CHILD_INTERNAL: begin

@@ -15,6 +15,7 @@ package cla_tree_pkg;
     logic                  valid;
     logic                  gen;
     walk_e                 kind;
+    logic                  malformed;
     logic                  corrected;
     logic [LEVEL_W-1:0]    level;
     logic [LEAF_IDX_W-1:0] index;
