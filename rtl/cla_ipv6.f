@@ -1,0 +1,4 @@
+rtl/pkg/cla_ecc_pkg.sv
+rtl/pkg/cla_match_pkg.sv
+rtl/pkg/cla_layout_ipv6.sv
+-f rtl/cla_body.f
