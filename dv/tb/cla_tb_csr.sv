@@ -1,0 +1,132 @@
+// AXI4-Lite master for the CSR port
+module cla_tb_csr
+  import cla_tb_env_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    output logic        o_awvalid,
+    input  logic        i_awready,
+    output logic [11:0] o_awaddr,
+    output logic        o_wvalid,
+    input  logic        i_wready,
+    output logic [31:0] o_wdata,
+    output logic [ 3:0] o_wstrb,
+    input  logic        i_bvalid,
+    output logic        o_bready,
+    input  logic [ 1:0] i_bresp,
+    output logic        o_arvalid,
+    input  logic        i_arready,
+    output logic [11:0] o_araddr,
+    input  logic        i_rvalid,
+    output logic        o_rready,
+    input  logic [31:0] i_rdata,
+    input  logic [ 1:0] i_rresp
+);
+
+  localparam int TIMEOUT = 2000;
+  localparam bit [1:0] RESP_ABORT = 2'b11;
+
+  bit busy = 1'b0;
+  int timeouts;
+
+  initial begin
+    o_awvalid = 1'b0;
+    o_wvalid  = 1'b0;
+    o_bready  = 1'b0;
+    o_arvalid = 1'b0;
+    o_rready  = 1'b0;
+    o_awaddr  = '0;
+    o_wdata   = '0;
+    o_wstrb   = '0;
+    o_araddr  = '0;
+  end
+
+  task automatic acquire();
+    while (busy) @(posedge i_clk);
+    busy = 1'b1;
+  endtask
+
+  // A transfer cut short by reset or a timeout answers RESP_ABORT
+  task automatic write_strb(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                            output bit [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    int wait_cycles;
+    acquire();
+    o_awvalid <= 1'b1;
+    o_awaddr  <= addr;
+    o_wvalid  <= 1'b1;
+    o_wdata   <= data;
+    o_wstrb   <= strb;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    resp = RESP_ABORT;
+    wait_cycles = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge i_clk);
+      if (!i_rst_n || wait_cycles++ > TIMEOUT) break;
+      if (o_awvalid && i_awready) begin
+        aw_done = 1'b1;
+        o_awvalid <= 1'b0;
+      end
+      if (o_wvalid && i_wready) begin
+        w_done = 1'b1;
+        o_wvalid <= 1'b0;
+      end
+    end
+    if (aw_done && w_done) begin
+      o_bready <= 1'b1;
+      forever begin
+        @(posedge i_clk);
+        if (!i_rst_n || wait_cycles++ > TIMEOUT) break;
+        if (i_bvalid && o_bready) begin
+          resp = i_bresp;
+          break;
+        end
+      end
+    end
+    if (wait_cycles > TIMEOUT) begin
+      timeouts++;
+      tb_env::protocol(1'b0, $sformatf("CSR write to 0x%03h got no answer", addr));
+    end
+    o_awvalid <= 1'b0;
+    o_wvalid  <= 1'b0;
+    o_bready  <= 1'b0;
+    busy = 1'b0;
+  endtask
+
+  task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit [1:0] resp);
+    write_strb(addr, data, 4'hf, resp);
+  endtask
+
+  task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int wait_cycles;
+    acquire();
+    o_arvalid <= 1'b1;
+    o_araddr  <= addr;
+    resp = RESP_ABORT;
+    data = '0;
+    wait_cycles = 0;
+    forever begin
+      @(posedge i_clk);
+      if (!i_rst_n || wait_cycles++ > TIMEOUT) break;
+      if (o_arvalid && i_arready) begin
+        o_arvalid <= 1'b0;
+        o_rready  <= 1'b1;
+      end
+      if (i_rvalid && o_rready) begin
+        data = i_rdata;
+        resp = i_rresp;
+        break;
+      end
+    end
+    if (wait_cycles > TIMEOUT) begin
+      timeouts++;
+      tb_env::protocol(1'b0, $sformatf("CSR read of 0x%03h got no answer", addr));
+    end
+    o_arvalid <= 1'b0;
+    o_rready  <= 1'b0;
+    busy = 1'b0;
+  endtask
+
+endmodule
