@@ -90,6 +90,8 @@ The AXI4 master has a 64-bit address and 128-bit data. It uses one ID (0)
 for reads and one ID (0) for writes, INCR bursts of 16-byte beats
 (``AxSIZE = 4``) and full write strobes. It issues reads of 8 beats (one
 descriptor) and writes of 1 beat (a completion) or 4 beats (readback data).
+A readback block that crosses a 4 KB boundary is written as two bursts,
+because a burst may not cross it.
 Several reads and writes may be outstanding. Ports: ``o_axi_awid`` (4),
 ``o_axi_awaddr`` (64), ``o_axi_awlen`` (8), ``o_axi_awsize`` (3),
 ``o_axi_awburst`` (2), ``o_axi_awvalid``, ``i_axi_awready``,
@@ -113,8 +115,8 @@ CSR port
 ``i_csr_arvalid``, ``o_csr_arready``, ``i_csr_araddr`` (12),
 ``o_csr_rvalid``, ``i_csr_rready``, ``o_csr_rdata`` (32), ``o_csr_rresp``
 (2). Addresses are byte addresses of 32-bit registers. Write strobes are
-honoured per byte. An access to an unmapped address answers SLVERR and
-changes nothing. A write to a read-only register is ignored and answers
+honoured per byte. An access to an unmapped or not word-aligned address
+answers SLVERR and changes nothing. A write to a read-only register is ignored and answers
 OKAY.
 
 Lookups
@@ -266,8 +268,7 @@ action, ``error = 1``), counts in ``ECC_UNCORR_CNT``, raises
 ``LOOKUP_BAD``:
 
 * a root register that names an internal node at a level at or above
-  ``NODE_STAGES`` or an index at or above that level's depth, or a leaf index
-  at or above 8,192;
+  ``NODE_STAGES`` or an index at or above that level's depth;
 * a reached node whose ``cuts`` is 0, or whose used ``field_id`` is at or
   above the layout's field count;
 * a selected child of type 3 (reserved);
@@ -279,8 +280,10 @@ action, ``error = 1``), counts in ``ECC_UNCORR_CNT``, raises
 * a selected leaf child whose index is at or above 8,192;
 * a leaf word whose ``bucket`` is at or above ``BUCKETS``.
 
-An uncorrectable node, base, leaf, slot, visibility or action word met by a
-lookup does the same with code ``LOOKUP_ECC``. A slot or visibility word is
+An uncorrectable node, base, leaf, slot or visibility word met by a lookup
+does the same with code ``LOOKUP_ECC``, and an uncorrectable action record
+with code ``ACTION_ECC``. A word that is uncorrectable is reported as
+``LOOKUP_ECC`` even if its content also looks malformed. A slot or visibility word is
 met only when its stage is selected by the leaf's mask (visibility is met
 whenever the tree reaches a leaf). A corrected single-bit error changes
 nothing in the result and counts in ``ECC_CORR_CNT``, once per lookup.
@@ -464,22 +467,29 @@ Code     Opcode        Operation
 
 Where both ``write_a`` and ``write_b`` are set, both words are written in the
 same cycle. ``NODE_WR`` and ``RULE_WR`` with neither flag set are refused
-with ``RANGE``.
+with ``RANGE``. The flags are ignored for ``LEAF_WR``, ``ACT_WR`` (data A)
+and ``ROOT_WR`` (data B). Data fields are written as given: the engine checks
+addresses, not table content, and content that breaks the tree is found by
+the lookups (see `Malformed tables`_).
 
 ``TBL_RD`` table codes: 0 ``NODE`` (tree, stage, index), 1 ``BASE`` (tree,
 gen, stage, index), 2 ``LEAF`` (tree, index), 3 ``ROOT`` (tree, gen), 4
 ``SLOT`` (tree, stage, index), 5 ``VIS`` (tree, gen, index), 6 ``ACTION``
 (index), 7 ``OVF`` and 8 ``COUNTER`` (not built, ``NOT_BUILT``). Other
 codes are refused with ``RANGE``. The readback block holds the corrected data
-bits in its low bits and zeros above, written as four beats; the completion
-follows it and carries the ECC flags of the read. A readback of an
+bits of the table word (as wide as that table's data, for example
+``BUCKET_STAGES`` bits for ``VIS``) in its low bits and zeros above; the
+completion follows it and carries the ECC flags of the read. The data of an
+uncorrectable word is undefined. A readback of an
 uncorrectable word is not an error of the descriptor: it completes with OK and
 ``ecc_uncorrectable`` set, counts in ``ECC_UNCORR_CNT`` and writes an error-log
 entry with code ``READ_ECC``.
 
-Address checks (status ``RANGE``): tree at or above ``NUM_TREES``; a node
+The checks run in this order: ``OPCODE``, ``NOT_BUILT``, ``RANGE``,
+``LIVE_GEN``. Address checks (status ``RANGE``): tree at or above ``NUM_TREES``; a node
 level at or above ``NODE_STAGES`` or an index at or above its depth; a leaf
-index at or above 8,192; a bucket stage at or above ``BUCKET_STAGES``; a
+index at or above 8,192; a bucket stage at or above ``BUCKET_STAGES`` (where the stage addresses a
+word: ``RULE_WR`` with ``write_a`` and ``TBL_RD`` of ``SLOT``); a
 bucket at or above ``BUCKETS``; an action index at or above 8,192; a readback
 address that is not 16-byte aligned.
 
@@ -492,7 +502,8 @@ Bits           Field               Meaning
 ``[15:0]``     desc_index          Ring index of the descriptor
 ``[23:16]``    opcode              Its opcode
 ``[31:24]``    status              See below
-``[32]``       ecc_corrected       ``TBL_RD``: a bit was corrected
+``[32]``       ecc_corrected       ``TBL_RD``: a bit was corrected and the
+                                   word is not uncorrectable
 ``[33]``       ecc_uncorrectable   ``TBL_RD``: the word is uncorrectable
 ``[39:34]``    reserved            Zero
 ``[79:40]``    packets             ``CTR_RD`` sum (not built yet, zero)
@@ -518,7 +529,9 @@ it, ``INT_STATUS.HALT`` is raised and the ring halts. ``NOT_BUILT``
 completes without a halt.
 
 On every halt the engine discards the descriptors it has fetched but not
-executed. ``CMD_CONS`` then holds the index of the first descriptor not
+executed. ``STATUS.HALT_CODE`` keeps the first cause until the ``RESUME``
+that restarts the ring clears it; a later error during the halt is still
+logged. ``CMD_CONS`` then holds the index of the first descriptor not
 executed: the failed one for a descriptor error or a fetch error. The host
 restarts the ring by optionally writing ``CMD_CONS`` (writable only while
 halted or while ``RING_EN`` is clear) and then writing ``CTRL.RESUME``. The
@@ -537,14 +550,17 @@ of at most four entries; it executes no descriptor while the queue is full.
 On the error it halts, executes nothing more, waits for the outstanding write
 responses, and sets ``STATUS.HALT_CODE`` to ``CPL_AXI`` or ``RDBK_AXI``.
 The oldest kept completion is shown in ``SAVED_CPL0`` to ``SAVED_CPL3``.
-On ``CTRL.RESUME`` it first writes every kept completion again, oldest first
-(with its readback data), and then continues at ``CMD_CONS``, the
+``CTRL.RESUME`` takes effect once the outstanding write responses are in.
+The engine then writes every kept completion again at its own ring slot,
+oldest first (with its readback data), and continues at ``CMD_CONS``, the
 descriptor after the last executed one. A ``COMMIT`` or a read therefore
 never runs twice and a completion is never lost. If ``CMD_CONS`` is written
 during such a halt, the kept completions are still written first.
 
-Clearing ``CTRL.RING_EN`` stops fetching new descriptors after those already
-executed; it does not discard the completion queue.
+Clearing ``CTRL.RING_EN`` stops fetching new descriptors and discards those
+fetched but not executed; an operation already handed to the tables finishes
+and counts as executed. It does not discard the completion queue. The engine
+does nothing while ``CMD_SIZE`` or ``CPL_SIZE`` is below 2.
 
 Registers
 ---------
@@ -611,14 +627,21 @@ Offset   Name                 Type  Reset                   Fields
  ..0x4FC                                                    ``[8:0]`` OFFSET, ``[23:16]`` WIDTH
 =======  ===================  ====  ======================  ==========================================
 
-``RC`` registers are read-only counters that a write of any value clears.
+``RC`` registers are read-only counters that a write of any value clears; a
+write to either half of a 64-bit count clears all of it, and an event in the
+cycle of the clear still counts. A read of a ``_LO`` half latches the
+``_HI`` half, which a later read of ``_HI`` returns. ``BUSY`` is set while
+work is held anywhere in the engine or the ring runs with ``CMD_CONS`` not
+equal to ``CMD_PROD``. ``SAVED_CPL`` reads zero while no completion is kept.
 The lookup, hit and miss counts count results as they are formed, before the
 result FIFO, so they may run ahead of the result port by the FIFO's content.
 
-``ECC_INJECT`` is a test aid: the next table write that the engine executes
-(of any table in SRAM) stores its word with data bit 0 flipped (1) or data
-bits 0 and 1 flipped (2), and the register returns to 0. Root registers have
-no check bits and take no injection.
+``ECC_INJECT`` is a test aid: the next ``NODE_WR``, ``LEAF_WR``,
+``RULE_WR`` or ``ACT_WR`` that the engine executes stores every word it
+writes with data bit 0 flipped (1) or data bits 0 and 1 flipped (2), after
+the check bits are computed, and the register returns to 0. A write of 3 is
+stored as 0. Root registers have no check bits, and ``ROOT_WR`` and reads
+leave the register armed.
 
 Error log
 ~~~~~~~~~
@@ -641,11 +664,15 @@ Bits           Field       Meaning
 
 Codes: 0x01 ``DESC_OPCODE``, 0x02 ``DESC_RANGE``, 0x03 ``DESC_LIVE_GEN``,
 0x06 ``FETCH_AXI``, 0x07 ``CPL_AXI``, 0x08 ``RDBK_AXI``, 0x10 ``LOOKUP_ECC``,
-0x11 ``LOOKUP_BAD``, 0x12 ``ACTION_ECC``, 0x20 ``READ_ECC``. Lookup entries
-carry the tree of the lowest-numbered tree with an error and zero in the
-table, stage and index fields. At most one entry is added per cycle; when a
-descriptor error and a lookup error meet, the descriptor error is logged
-first and the lookup entry in the next cycle.
+0x11 ``LOOKUP_BAD``, 0x12 ``ACTION_ECC``, 0x20 ``READ_ECC``. ``NOT_BUILT``
+completions are not logged. A descriptor entry carries the tree and table it
+addresses. AXI error entries carry only the code and ``desc_index``, and only
+the first AXI error of a halt is logged. Lookup entries carry the tree of the
+lowest-numbered tree with an error and zero in the table, stage and index
+fields; an ``ACTION_ECC`` entry carries tree 0. At most one entry is added
+per cycle. When an engine entry and a lookup entry meet, the engine entry is
+logged first and the lookup entry waits one cycle; a further lookup entry
+that arrives while one waits is dropped and sets ``OVERFLOW``.
 
 ``STATUS.HALT_CODE`` holds the log code of the halt's cause.
 

@@ -369,7 +369,6 @@ package cla_pkg;
     LOG_DESC_OPCODE   = 8'h01,
     LOG_DESC_RANGE    = 8'h02,
     LOG_DESC_LIVE_GEN = 8'h03,
-    LOG_DESC_NOT_BUILT = 8'h04,
     LOG_FETCH_AXI     = 8'h06,
     LOG_CPL_AXI       = 8'h07,
     LOG_RDBK_AXI      = 8'h08,
