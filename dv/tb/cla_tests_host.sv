@@ -544,9 +544,9 @@ task automatic test_host_errors();
                                        NODE_STAGES, host_rdbk_addr), STS_RANGE, 0, -1));
   items.push_back(host_error($sformatf("TBL_RD table=LEAF tree=0 index=0x10 addr=0x%0h",
                                        host_rdbk_addr + 8), STS_RANGE, 0, -1));
-  items.push_back(host_error("RAW tree=0 stage=0 index=0 data_a=0x3 data_b=0x1 opcode=1",
+  items.push_back(host_error("NODE_WR tree=0 level=0 index=0 gen=1",
                              STS_RANGE, 0, 0));
-  items.push_back(host_error("RAW tree=0 stage=0 index=0 data_a=0x3 data_b=0x1 opcode=3",
+  items.push_back(host_error("RULE_WR tree=0 stage=0 bucket=0 gen=1",
                              STS_RANGE, 0, 4));
 
   // Per-generation writes tagged with C (0 here)
@@ -962,9 +962,12 @@ task automatic test_host_write_rate();
   int share;
   int blocks;
   bit feeding;
+  longint stream_start;
+  longint keys_start;
+  longint stalls_start;
 
   if (!$value$plusargs("UPD_SHARE=%d", share)) share = 64;
-  if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 40;
+  if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 200;
   start_up();
   host_twelve_both(rules, descs);
   csr_write(CSR_UPD_SHARE, share);
@@ -988,6 +991,9 @@ task automatic test_host_write_rate();
   host_gap_max = 0;
   host_gap_count = 0;
   host_gap_on = 1'b1;
+  stream_start = tb_env::cycle;
+  keys_start = u_parser.sent;
+  stalls_start = u_parser.stall_cycles;
   for (int b = 0; b < blocks; b++) begin
     for (int i = 0; i < 9; i++) begin
       int n;
@@ -1009,6 +1015,9 @@ task automatic test_host_write_rate();
   ring_wait_idle();
   host_gap_on = 1'b0;
   feeding = 1'b0;
+  $display("host_write_rate: %0d writes in %0d cycles, %0d keys sent, %0d input stalls",
+           host_gap_count, tb_env::cycle - stream_start, u_parser.sent - keys_start,
+           u_parser.stall_cycles - stalls_start);
   u_parser.flush();
   wait_drain();
 

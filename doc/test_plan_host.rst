@@ -1,0 +1,98 @@
+Command-engine tests
+====================
+
+These tests drive the command engine of ``cla_top`` through the ring driver
+of the top-level testbench (:doc:`testbench`). Every expected value comes
+from :doc:`interface` and the reference model: written words are read back
+with ``TBL_RD`` and compared with the data the descriptor carried, and
+lookups run against the model while the ring works, so a write that lands
+where it must not shows as a wrong result. Every completion is checked for
+its index, opcode and status in ring order, and for zero bits above the
+status.
+
+Halts are checked the same way in every test that provokes one: the halt
+code in ``STATUS.HALT_CODE``, ``INT_STATUS.HALT`` and ``o_irq`` with
+``INT_ENABLE.HALT`` set, exactly one error-log entry with the code and the
+descriptor index (and the tree for descriptor errors), ``CMD_CONS``, and no
+completion of a later descriptor until ``CTRL.RESUME``.
+
+Tests
+-----
+
+==============================  ===========================================================
+Test                            What it checks
+==============================  ===========================================================
+``host_opcodes``                Every opcode once with ``OK``: ``NODE_WR`` content, base
+                                and both, ``LEAF_WR``, ``RULE_WR`` slot, visibility and
+                                both, ``ROOT_WR`` in each generation, ``ACT_WR``,
+                                ``COMMIT`` (seen in ``GEN``) and ``NOP``. Each word is read
+                                back, and so are the words a write must leave alone (the
+                                base of a content-only write, the other generation).
+                                ``OVF_WR``, ``CTR_RD`` and ``TBL_RD`` of ``OVF`` and
+                                ``COUNTER`` complete with ``NOT_BUILT``, write no readback
+                                block and do not halt.
+``host_errors``                 43 refused descriptors on the twelve-rule table held in
+                                both generations: unknown opcodes, every ``RANGE`` case
+                                (tree, level, the index at each level's depth, leaf,
+                                stage, bucket, action, table code, ``NODE_WR`` and
+                                ``RULE_WR`` with neither flag, a misaligned readback
+                                address) and ``LIVE_GEN``, including a write tagged with
+                                the generation that a ``COMMIT`` earlier in the same
+                                doorbell batch made current. Each case reads a probe word
+                                before and after (the word that the address would hit with
+                                its high bits dropped, or the next level of a flat
+                                memory) and resumes at the next descriptor.
+``host_fetch_error``            SLVERR and then DECERR on the read of descriptor ``k``,
+                                with an ``ACT_WR`` and a ``COMMIT`` behind it. Nothing of
+                                ``k`` or later runs, ``CMD_CONS`` is ``k``, then the host
+                                rewrites ``k`` to another action index and resumes. The
+                                first version's action must stay zero.
+``host_cpl_error``              SLVERR and DECERR on a completion write (of a ``COMMIT``)
+                                and on a readback write, with ``COMMIT`` descriptors
+                                behind them and a write latency of 40 cycles.
+                                ``SAVED_CPL`` must show the failed completion, and after
+                                ``RESUME`` every completion arrives once and ``GEN``
+                                shows each ``COMMIT`` ran once.
+``host_case_commit_twice``      ``NODE_WR`` at ``k`` and ``COMMIT`` at ``k+1`` with
+                                ``C = 0``. The completion of ``k`` is answered SLVERR after
+                                200 cycles, when the ``COMMIT`` has already run (checked in
+                                ``GEN`` while halted). After ``RESUME`` generation 1 stays
+                                current and both completions appear once.
+``host_case_half_commit``       The fetch of a root-node write ``k`` fails while the
+                                ``COMMIT`` at ``k+1`` is prefetched (read latency 30). The
+                                failing version sends every child nowhere. The host
+                                rewrites ``k`` with the real root node and resumes, and the
+                                lookups after the ``COMMIT`` must match the twelve-rule
+                                table.
+``host_doorbell_during_fetch``  Twelve ``ACT_WR`` descriptors, each with its own doorbell
+                                written right behind it, at read latencies of 40 and 0 and
+                                with ``arready`` at 50%. Every other one rewrites the same
+                                index, so the final value shows ring order.
+``host_cpl_full``               A completion ring of 4 entries that the host does not
+                                drain. The engine must stop with ``CPL_PROD = 3``, leave
+                                slot 3 unwritten and not run the ``COMMIT`` at index 3
+                                until ``CPL_CONS`` moves.
+``host_write_rate``             Keys in 119 of every 120 cycles while 1,800 shared writes
+                                (``ACT_WR``, ``LEAF_WR`` and ``RULE_WR`` on tree 0, whose
+                                SRAMs the keys use) run with a ``COMMIT`` after every nine.
+                                The gap between the completion writes of two table writes
+                                must be at most 130 cycles. ``UPD_SHARE`` is 64.
+``host_reset_first_cycle``      A CSR write and then a read in the first cycle after reset,
+                                a read in the first cycle after another reset, and the
+                                rings set up with a doorbell long before the memory clear
+                                ends. No descriptor read may start within 8,192 cycles of
+                                reset, and the descriptors must run after the clear.
+==============================  ===========================================================
+
+The write-rate test prints ``MEASURE write_gap_max`` and ``MEASURE
+upd_share``. ``+UPD_SHARE=<n>`` and ``+BLOCKS=<n>`` (nine writes and a
+``COMMIT`` each) change the share and the length of a run.
+
+Results
+-------
+
+In the default build (``ipv4``, 4 trees, 12 levels, 8 stages) all ten tests
+pass. The longest gap between landed writes was 101 cycles with
+``UPD_SHARE = 64``. With 96 it was 131 cycles, with 128 it was 139 and with
+256 it was 169, so 64 is the largest of the values tried that meets the
+130-cycle target.
