@@ -1141,7 +1141,7 @@ package cla_tb_pkg;
         end else if (name == "vis") begin
           void'(number_of(value, where, desc.vis));
           desc.write_b = 1'b1;
-        end else if (name == "valid" && desc.opcode == OPC_RULE_WR) begin
+        end else if (name == "valid" && desc.opcode == OPC_RULE_WR && !desc.raw_data) begin
           void'(number_of(value, where, scratch));
           if (scratch == 0) desc.rule.valid = 1'b0;
           content = 1'b1;
@@ -1165,7 +1165,7 @@ package cla_tb_pkg;
         end else if (name == "status") begin
           desc.expect_status = status_of(value);
           if (desc.expect_status < 0) void'(number_of(value, where, desc.expect_status));
-        end else if (desc.opcode == -1) begin
+        end else if (desc.raw_data) begin
           // Raw header fields
           void'(parse_number(value, number));
           case (name)
@@ -1196,7 +1196,8 @@ package cla_tb_pkg;
       if (desc.opcode == OPC_NODE_WR && (has_nbase || has_lbase)) desc.write_b = 1'b1;
       if (desc.opcode == OPC_RULE_WR && content) desc.write_a = 1'b1;
       if (desc.opcode == OPC_LEAF_WR) desc.write_a = 1'b1;
-      if (desc.opcode == OPC_RULE_WR && desc.rule.act_index < 0 && content && desc.rule.valid) begin
+      if (desc.opcode == OPC_RULE_WR && desc.rule != null && desc.rule.act_index < 0 && content &&
+          desc.rule.valid) begin
         fail(where, {"unknown action ", desc.rule.act_name});
         return null;
       end
