@@ -1,0 +1,275 @@
+"""Endpoint-cutting trees with push-up.
+
+The cut choice follows "Fast Packet Classification using Recursive
+Endpoint-Cutting and Bucket Compression on FPGA" (section 3.1): every field
+whose count of distinct values in the node reaches the mean over the fields is
+a cut field (at most three, largest counts first), and each gets one minus-1
+endpoint picked by the weighted segment-balanced rule. Rules that would be
+copied into more leaves than the duplication limit are pushed up into the next
+tree (section 3.2). We work in rank space: every field value is replaced by
+the index of its elementary interval, so 128-bit fields cost the same as
+16-bit ones.
+"""
+
+from bisect import bisect_left
+from collections import deque
+
+import numpy as np
+
+from rules import field_interval, field_exact
+
+
+class CapacityError(Exception):
+    pass
+
+
+class RankSpace:
+    def __init__(self, layout, rules):
+        self.layout = layout
+        self.rules = rules
+        count = len(rules)
+        nfields = len(layout.fields)
+        self.lo = np.zeros((nfields, count), dtype=np.int64)
+        self.hi = np.zeros((nfields, count), dtype=np.int64)
+        self.exact = np.zeros((nfields, count), dtype=bool)
+        self.endpoints = []
+        self.top = np.zeros(nfields, dtype=np.int64)
+        for fid, fld in enumerate(layout.fields):
+            intervals = [field_interval(fld, r.fields[fid]) for r in rules]
+            points = set()
+            for low, high in intervals:
+                if low > 0:
+                    points.add(low - 1)
+                if high < fld.max:
+                    points.add(high)
+            ends = sorted(points)
+            self.endpoints.append(ends)
+            self.top[fid] = len(ends)
+            if fld.width <= 62:
+                table = np.array(ends, dtype=np.int64)
+                lows = np.array([lo for lo, _ in intervals], dtype=np.int64)
+                highs = np.array([hi for _, hi in intervals], dtype=np.int64)
+                self.lo[fid] = np.searchsorted(table, lows, side="left")
+                self.hi[fid] = np.searchsorted(table, highs, side="left")
+            else:
+                self.lo[fid] = [bisect_left(ends, lo) for lo, _ in intervals]
+                self.hi[fid] = [bisect_left(ends, hi) for _, hi in intervals]
+            self.exact[fid] = [field_exact(fld, r.fields[fid]) for r in rules]
+        order = sorted(range(count), key=lambda i: (rules[i].prio, rules[i].rule_id))
+        self.rank = np.empty(count, dtype=np.int64)
+        self.rank[order] = np.arange(count)
+
+    def endpoint(self, fid, rank):
+        return self.endpoints[fid][rank]
+
+
+class Internal:
+    __slots__ = ("cuts", "children", "hop")
+
+    def __init__(self, cuts, children, hop):
+        self.cuts = cuts            # [(field id, endpoint value)]
+        self.children = children    # Internal, Leaf or None per child number
+        self.hop = hop
+
+
+class Leaf:
+    __slots__ = ("rules", "index", "bucket", "mask")
+
+    def __init__(self, rules):
+        self.rules = rules          # rule numbers, best first
+        self.index = self.bucket = self.mask = None
+
+
+class Tree:
+    def __init__(self, root, rules, pushed, failed):
+        self.root = root            # Internal, Leaf or None
+        self.rules = rules          # rule numbers held by this tree
+        self.pushed = pushed        # rule numbers left for the next tree
+        self.failed = failed        # rule numbers that fit nowhere (last tree)
+
+    def walk(self):
+        """Internal nodes and leaves, parents first."""
+        internals, leaves = [], []
+        todo = deque([self.root] if self.root is not None else [])
+        while todo:
+            node = todo.popleft()
+            if isinstance(node, Leaf):
+                leaves.append(node)
+                continue
+            internals.append(node)
+            todo.extend(c for c in node.children if c is not None)
+        return internals, leaves
+
+
+class _Work:
+    __slots__ = ("lo", "hi", "rules", "hop", "cuts", "children", "leaf")
+
+    def __init__(self, lo, hi, rules, hop):
+        self.lo, self.hi, self.rules, self.hop = lo, hi, rules, hop
+        self.cuts = self.children = self.leaf = None
+
+
+class TreeBuilder:
+    """Builds one tree over a subset of the rules.
+
+    dup_limit is the most leaves a rule may sit in before it is pushed up
+    (None keeps every rule, as the last tree must). max_hops is the number of
+    internal levels on any path.
+    """
+
+    def __init__(self, space, bucket_stages, max_hops, dup_limit=None, max_cuts=3,
+                 max_nodes=1 << 30, leaf_limit=None):
+        self.space = space
+        self.leaf_limit = leaf_limit or bucket_stages
+        self.max_nodes = max_nodes
+        self.stages = bucket_stages
+        self.max_hops = max_hops
+        self.dup_limit = dup_limit
+        self.max_cuts = max_cuts
+
+    def build(self, members):
+        space = self.space
+        count = space.lo.shape[1]
+        self.pushed = np.zeros(count, dtype=bool)
+        self.pinned = np.zeros(count, dtype=bool)
+        self.copies = np.zeros(count, dtype=np.int64)
+        self.failed = []
+        members = np.asarray(members, dtype=np.int64)
+        members = members[np.argsort(space.rank[members], kind="stable")]
+        if members.size == 0:
+            return Tree(None, members, members, [])
+        self.copies[members] = 1
+        nfields = space.lo.shape[0]
+        root = _Work(np.zeros(nfields, dtype=np.int64), space.top.copy(), members, 0)
+        queue = deque([root])
+        made = 1
+        while queue:
+            children = self._split(queue.popleft())
+            made += len(children)
+            if made > self.max_nodes:
+                raise CapacityError(f"more than {self.max_nodes} nodes and leaves")
+            queue.extend(children)
+        tree_root = self._finish(root)
+        kept = members[~self.pushed[members]]
+        failed = np.array(sorted(set(self.failed)), dtype=np.int64)
+        kept = np.setdiff1d(kept, failed)
+        pushed = members[self.pushed[members]]
+        return Tree(tree_root, kept, pushed, failed)
+
+    # One node
+
+    def _clip(self, work, rules):
+        lo = np.maximum(self.space.lo[:, rules], work.lo[:, None])
+        hi = np.minimum(self.space.hi[:, rules], work.hi[:, None])
+        return lo, hi
+
+    def _shadow(self, work, rules, lo, hi):
+        """Drop rules behind the best rule that covers the whole box."""
+        cover = np.all((lo == work.lo[:, None]) & (hi == work.hi[:, None])
+                       & self.space.exact[:, rules], axis=0)
+        if cover.any():
+            first = int(np.argmax(cover))
+            if first + 1 < rules.size:
+                self.copies[rules[first + 1:]] -= 1
+                self.pinned[rules[first]] = True
+                return rules[:first + 1], lo[:, :first + 1], hi[:, :first + 1]
+        return rules, lo, hi
+
+    def _overflow(self, work, rules):
+        """Keep the best rules that fit a leaf and push the rest."""
+        pinned = self.pinned[rules]
+        keep_count = self.stages - int(pinned.sum())
+        others = rules[~pinned]
+        kept = np.concatenate([rules[pinned], others[:max(keep_count, 0)]])
+        spill = others[max(keep_count, 0):]
+        if self.dup_limit is None or keep_count < 0:
+            self.failed.extend(int(r) for r in spill)
+        self.pushed[spill] = True
+        work.leaf = kept[np.argsort(self.space.rank[kept], kind="stable")]
+        return []
+
+    def _split(self, work):
+        space = self.space
+        rules = work.rules[~self.pushed[work.rules]]
+        lo, hi = self._clip(work, rules)
+        rules, lo, hi = self._shadow(work, rules, lo, hi)
+        if rules.size <= self.leaf_limit or (rules.size <= self.stages
+                                               and work.hop >= self.max_hops):
+            work.leaf = rules
+            return []
+        if work.hop >= self.max_hops:
+            return self._overflow(work, rules)
+
+        # Cut fields
+        nfields = lo.shape[0]
+        span = work.hi[:, None] + 2
+        distinct = np.array([np.unique(lo[f] * span[f] + hi[f]).size for f in range(nfields)])
+        cuttable = np.array([(lo[f] > work.lo[f]).any() or (hi[f] < work.hi[f]).any()
+                             for f in range(nfields)])
+        if not cuttable.any():
+            return self._overflow(work, rules)
+        mean = distinct.mean()
+        chosen = [f for f in np.argsort(-distinct, kind="stable")
+                  if cuttable[f] and distinct[f] >= mean][:self.max_cuts]
+        if not chosen:
+            chosen = [int(np.argmax(np.where(cuttable, distinct, -1)))]
+
+        # Weighted segment-balanced cut points
+        cuts = []
+        for f in chosen:
+            ends = np.unique(np.concatenate([lo[f][lo[f] > work.lo[f]] - 1,
+                                             hi[f][hi[f] < work.hi[f]]]))
+            first = np.searchsorted(ends, lo[f], side="left")
+            last = np.searchsorted(ends, hi[f], side="left")
+            steps = (np.bincount(first, minlength=ends.size + 2)
+                     - np.bincount(last + 1, minlength=ends.size + 2))
+            weight = np.cumsum(np.cumsum(steps)[:ends.size + 1])
+            m = int(np.searchsorted(weight, weight[-1] / 2.0, side="right"))
+            cuts.append((int(f), int(ends[min(m, ends.size - 1)])))
+
+        # Children
+        left = [lo[f] <= j for f, j in cuts]
+        right = [hi[f] > j for f, j in cuts]
+        members = np.ones((1 << len(cuts), rules.size), dtype=bool)
+        for n in range(1 << len(cuts)):
+            for c in range(len(cuts)):
+                members[n] &= right[c] if (n >> c) & 1 else left[c]
+        per_rule = members.sum(axis=0)
+        copies = self.copies[rules] - 1 + per_rule
+        if self.dup_limit is not None:
+            push = (copies > self.dup_limit) & ~self.pinned[rules]
+            if push.any():
+                self.pushed[rules[push]] = True
+                members[:, push] = False
+        self.copies[rules] = copies
+
+        work.cuts = cuts
+        work.children = []
+        out = []
+        for n in range(1 << len(cuts)):
+            subset = rules[members[n]]
+            if subset.size == 0:
+                work.children.append(None)
+                continue
+            box_lo, box_hi = work.lo.copy(), work.hi.copy()
+            for c, (f, j) in enumerate(cuts):
+                if (n >> c) & 1:
+                    box_lo[f] = j + 1
+                else:
+                    box_hi[f] = j
+            child = _Work(box_lo, box_hi, subset, work.hop + 1)
+            work.children.append(child)
+            out.append(child)
+        return out
+
+    # Final tree, without pushed rules and empty subtrees
+
+    def _finish(self, work):
+        if work.leaf is not None:
+            rules = work.leaf[~self.pushed[work.leaf]]
+            return Leaf([int(r) for r in rules]) if rules.size else None
+        children = [None if c is None else self._finish(c) for c in work.children]
+        if all(c is None for c in children):
+            return None
+        cuts = [(f, self.space.endpoint(f, j)) for f, j in work.cuts]
+        return Internal(cuts, children, work.hop)
