@@ -852,6 +852,60 @@ task automatic test_key_profiles();
   wait_drain();
 endtask
 
+// ---------------------------------------------------------------------------
+// Builder update case: three builds in alternate regions under traffic
+// ---------------------------------------------------------------------------
+// The case holds <case>.desc with one COMMIT per build and <case>.e<N>.rules,
+// the rule set that the (N+1)-th COMMIT makes current. Keys run through every
+// build and every switch.
+task automatic test_builder_update();
+  tb_desc descs[$];
+  tb_rule epoch_rules[$][$];
+  tb_rule all_rules[$];
+  string name;
+  int epochs;
+  int commits;
+  if (!$value$plusargs("CASE=%s", name)) name = "update";
+  start_up();
+  epochs = 0;
+  forever begin
+    tb_rule rules[$];
+    string path;
+    int fd;
+    path = {case_dir, "/", name, ".e", $sformatf("%0d", epochs), ".rules"};
+    fd = $fopen(path, "r");
+    if (fd == 0) break;
+    $fclose(fd);
+    check(tb_text::read_rules(path, rules), {"rule file ", path});
+    epoch_rules.push_back(rules);
+    foreach (rules[i]) all_rules.push_back(rules[i]);
+    epochs++;
+  end
+  check(epochs >= 2, $sformatf("update case %s has %0d epochs", name, epochs));
+  check(tb_text::read_descs({case_dir, "/", name, ".desc"}, descs), "update descriptors");
+  $display("builder_update: case %s, %0d epochs, %0d descriptors", name, epochs, descs.size());
+
+  u_parser.mode = u_parser.MODE_PATTERN;
+  u_consumer.mode = u_consumer.READY_RANDOM;
+  u_consumer.ready_pct = 90;
+  push_random_keys(all_rules, 4000);
+  commits = 0;
+  if (epochs > 0) model.set_rules(epoch_rules[0]);
+  foreach (descs[i]) begin
+    ring_submit(descs[i]);
+    if (descs[i].opcode == OPC_COMMIT) begin
+      commits++;
+      ring_doorbell();
+      push_random_keys(all_rules, 2000);
+      if (commits < epochs) model.set_rules(epoch_rules[commits]);
+    end
+  end
+  ring_wait_idle();
+  push_random_keys(all_rules, 4000);
+  wait_drain();
+  check(commits == epochs, $sformatf("%0d COMMITs for %0d epochs", commits, epochs));
+endtask
+
 // One process per test keeps each test's code apart after task inlining
 function automatic bit top_test_known(string name);
   case (name)
@@ -869,6 +923,7 @@ function automatic bit top_test_known(string name);
     "finding12_back_to_back_commit": return 1'b1;
     "random_lookup": return 1'b1;
     "key_profiles": return 1'b1;
+    "builder_update": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -981,6 +1036,14 @@ initial begin
   wait (started);
   if (selected == "key_profiles") begin
     test_key_profiles();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "builder_update") begin
+    test_builder_update();
     finish_test();
   end
 end
