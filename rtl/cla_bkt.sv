@@ -95,23 +95,24 @@ module cla_bkt
   // ---------------------------------------------------------------------------
   // Access register
   // ---------------------------------------------------------------------------
-  logic                   acc_busy_r;
-  logic                   acc_applied_r;
-  logic                   acc_to_vis_r;
-  logic                   acc_slot_write_r;
-  logic                   acc_vis_write_r;
-  logic                   acc_read_r;
-  logic [STAGE_SEL_W-1:0] acc_stage_r;
-  logic                   acc_gen_r;
-  logic [     ADDR_W-1:0] acc_index_r;
-  logic [SLOT_WORD_W-1:0] acc_slot_word_r;
-  logic [ VIS_WORD_W-1:0] acc_vis_word_r;
+  logic                     acc_busy_r;
+  logic                     acc_applied_r;
+  logic                     acc_to_vis_r;
+  logic                     acc_slot_write_r;
+  logic [BUCKET_STAGES-1:0] acc_stage_write_r;
+  logic                     acc_vis_write_r;
+  logic                     acc_read_r;
+  logic [  STAGE_SEL_W-1:0] acc_stage_r;
+  logic                     acc_gen_r;
+  logic [       ADDR_W-1:0] acc_index_r;
+  logic [  SLOT_WORD_W-1:0] acc_slot_word_r;
+  logic [   VIS_WORD_W-1:0] acc_vis_word_r;
 
-  logic                   acc_load;
-  logic [SLOT_WORD_W-1:0] slot_encoded;
-  logic [ VIS_WORD_W-1:0] vis_encoded;
-  logic [SLOT_WORD_W-1:0] slot_flip;
-  logic [ VIS_WORD_W-1:0] vis_flip;
+  logic                     acc_load;
+  logic [  SLOT_WORD_W-1:0] slot_encoded;
+  logic [   VIS_WORD_W-1:0] vis_encoded;
+  logic [  SLOT_WORD_W-1:0] slot_flip;
+  logic [   VIS_WORD_W-1:0] vis_flip;
 
   assign acc_load = i_acc_valid && o_acc_ready;
 
@@ -160,6 +161,18 @@ module cla_bkt
       acc_index_r      <= i_acc_op.index[ADDR_W-1:0];
       acc_slot_word_r  <= slot_encoded ^ slot_flip;
       acc_vis_word_r   <= vis_encoded ^ vis_flip;
+    end
+  end
+
+  // Slot write flag of each stage, low from reset until the clear is done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_stage_write_r <= '0;
+    end else if (acc_load) begin
+      for (int j = 0; j < BUCKET_STAGES; j++) begin
+        acc_stage_write_r[j] <= i_acc_op.table_sel == TBL_SLOT && i_acc_op.write_a &&
+            i_acc_op.stage[STAGE_SEL_W-1:0] == STAGE_SEL_W'(j);
+      end
     end
   end
 
@@ -401,7 +414,7 @@ module cla_bkt
         .i_clear             (clearing_r),
         .i_clear_addr        (clear_addr_r),
         .i_acc_apply         (stage_apply[j]),
-        .i_acc_write         (acc_slot_write_r),
+        .i_acc_write         (acc_stage_write_r[j]),
         .i_acc_addr          (acc_index_r),
         .i_acc_word          (acc_slot_word_r),
         .o_read_data         (stage_read_data[j]),

@@ -80,7 +80,11 @@ module cla_bkt_stage
   assign ram_cs = i_clear || lookup_read || i_acc_apply;
   assign ram_we = i_clear || (i_acc_apply && i_acc_write);
   assign ram_addr = i_clear ? i_clear_addr : (lookup_read ? i_bucket : i_acc_addr);
-  assign ram_wdata = i_clear ? '0 : i_acc_word;
+
+  // The zero word of the clear comes from the write flag, which stays low
+  // while the clear runs. The flag is this stage's own register, so the one
+  // clear register does not fan out to the data pins of every macro.
+  assign ram_wdata = i_acc_word & {SLOT_WORD_W{i_acc_write}};
 
   cla_ram_sp #(
       .WIDTH(SLOT_WORD_W),
@@ -203,6 +207,9 @@ module cla_bkt_stage
   a_hit_without_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_best.valid |-> !(o_best.hit && o_best.error));
+
+  a_no_write_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !i_acc_write);
 
   a_select_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_select |-> i_prev.valid);

@@ -1,9 +1,12 @@
 // Control and status registers behind the AXI4-Lite slave
 //
-// A write is taken when address and data are both offered and no response
-// is pending, and a read when no read response is pending, so each channel
-// holds at most one transaction. Ready follows i_rst_n directly: the port
-// answers in the first cycle after reset and takes nothing during it.
+// A write is taken when address and data are both offered and no request or
+// response is pending, and a read likewise, so each channel holds at most one
+// transaction. The accepted request is registered first and carried out in
+// the next cycle, which also raises the response, so the port address never
+// reaches the register logic in the cycle it arrives. Ready follows i_rst_n
+// directly: the port answers in the first cycle after reset and takes nothing
+// during it.
 module cla_csr
   import cla_pkg::*;
   import cla_layout_pkg::*;
@@ -188,7 +191,19 @@ module cla_csr
   logic                          write_ok;
   logic                          read_ok;
   logic                          write_reg;
+  logic                          read_reg;
   logic       [            31:0] read_data;
+
+  // Requests held for one cycle
+  logic                          write_pending_r;
+  logic                          write_ok_r;
+  logic       [      WORD_W-1:0] write_word_r;
+  logic       [            31:0] write_data_r;
+  logic       [             3:0] write_strobe_r;
+  logic                          read_pending_r;
+  logic                          read_ok_r;
+  logic       [      WORD_W-1:0] read_word_r;
+  logic                          read_log_r;
 
   // Registers
   logic                          ring_en_r;
@@ -223,6 +238,8 @@ module cla_csr
   logic       [            31:0] miss_hi_r;
   logic       [             1:0] corr_events;
   logic       [             1:0] uncorr_events;
+  logic       [             1:0] corr_events_r;
+  logic       [             1:0] uncorr_events_r;
 
   // Error log
   logic                          log_overflow_r;
@@ -238,20 +255,48 @@ module cla_csr
   logic                          log_drop;
 
   // Handshakes
-  assign write = i_rst_n && !bvalid_r && i_csr_awvalid && i_csr_wvalid;
-  assign read = i_rst_n && !rvalid_r && i_csr_arvalid;
+  assign write = i_rst_n && !bvalid_r && !write_pending_r && i_csr_awvalid && i_csr_wvalid;
+  assign read = i_rst_n && !rvalid_r && !read_pending_r && i_csr_arvalid;
   assign write_word = i_csr_awaddr[CSR_ADDR_W-1:2];
   assign read_word = i_csr_araddr[CSR_ADDR_W-1:2];
 
   // An address inside a register is not a register address and answers SLVERR
   assign write_ok = mapped(write_word) && i_csr_awaddr[1:0] == '0;
   assign read_ok = mapped(read_word) && i_csr_araddr[1:0] == '0;
-  assign write_reg = write && write_ok;
 
   assign o_csr_awready = write;
   assign o_csr_wready = write;
   assign o_csr_arready = read;
 
+  // Request registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_pending_r <= 1'b0;
+      read_pending_r  <= 1'b0;
+    end else begin
+      write_pending_r <= write;
+      read_pending_r  <= read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write) begin
+      write_ok_r     <= write_ok;
+      write_word_r   <= write_word;
+      write_data_r   <= i_csr_wdata;
+      write_strobe_r <= i_csr_wstrb;
+    end
+    if (read) begin
+      read_ok_r   <= read_ok;
+      read_word_r <= read_word;
+      read_log_r  <= read_ok && read_word == A_ERR_LOG_HI;
+    end
+  end
+
+  assign write_reg = write_pending_r && write_ok_r;
+  assign read_reg  = read_pending_r && read_ok_r;
+
+  // Responses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bvalid_r <= 1'b0;
@@ -260,16 +305,16 @@ module cla_csr
       rdata_r  <= '0;
       rresp_r  <= RESP_OKAY;
     end else begin
-      if (write) begin
+      if (write_pending_r) begin
         bvalid_r <= 1'b1;
-        bresp_r  <= write_ok ? RESP_OKAY : RESP_SLVERR;
+        bresp_r  <= write_ok_r ? RESP_OKAY : RESP_SLVERR;
       end else if (i_csr_bready) begin
         bvalid_r <= 1'b0;
       end
-      if (read) begin
+      if (read_pending_r) begin
         rvalid_r <= 1'b1;
-        rdata_r  <= read_ok ? read_data : '0;
-        rresp_r  <= read_ok ? RESP_OKAY : RESP_SLVERR;
+        rdata_r  <= read_ok_r ? read_data : '0;
+        rresp_r  <= read_ok_r ? RESP_OKAY : RESP_SLVERR;
       end else if (i_csr_rready) begin
         rvalid_r <= 1'b0;
       end
@@ -285,7 +330,7 @@ module cla_csr
   // Read mux
   always_comb begin
     read_data = '0;
-    case (read_word)
+    case (read_word_r)
       A_ID:             read_data = BLOCK_ID;
       A_BUILD0:         read_data = BUILD0;
       A_BUILD1:         read_data = BUILD1;
@@ -325,30 +370,41 @@ module cla_csr
       A_MISS_CNT_LO:    read_data = miss_count_r[31:0];
       A_MISS_CNT_HI:    read_data = miss_hi_r;
       default: begin
-        if (read_word >= A_SAVED_CPL0 && read_word <= A_SAVED_CPL3) begin
-          read_data = i_saved_cpl[32*read_word[1:0]+:32];
-        end else if (read_word >= A_PROFILE_FIRST && read_word <= A_PROFILE_LAST) begin
+        if (read_word_r >= A_SAVED_CPL0 && read_word_r <= A_SAVED_CPL3) begin
+          read_data = i_saved_cpl[32*read_word_r[1:0]+:32];
+        end else if (read_word_r >= A_PROFILE_FIRST && read_word_r <= A_PROFILE_LAST) begin
           read_data = {
             8'd0,
-            profile_r[read_word[5:3]][read_word[2:0]].width,
+            profile_r[read_word_r[5:3]][read_word_r[2:0]].width,
             7'd0,
-            profile_r[read_word[5:3]][read_word[2:0]].offset
+            profile_r[read_word_r[5:3]][read_word_r[2:0]].offset
           };
         end
       end
     endcase
   end
 
-  // Interrupt sources
+  // Interrupt sources. The ECC events arrive late from the engine and the
+  // resolver, so they are counted one cycle after they happen.
   assign corr_events   = 2'(i_stat_corr) + 2'(i_read_corr);
   assign uncorr_events = 2'(i_stat_uncorr) + 2'(i_read_uncorr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_events_r   <= '0;
+      uncorr_events_r <= '0;
+    end else begin
+      corr_events_r   <= corr_events;
+      uncorr_events_r <= uncorr_events;
+    end
+  end
 
   always_comb begin
     int_set                 = '0;
     int_set[INT_HALT]       = i_halt;
     int_set[INT_CPL]        = i_cpl_prod_inc;
-    int_set[INT_ECC_CORR]   = corr_events != '0;
-    int_set[INT_ECC_UNCORR] = uncorr_events != '0;
+    int_set[INT_ECC_CORR]   = corr_events_r != '0;
+    int_set[INT_ECC_UNCORR] = uncorr_events_r != '0;
     int_set[INT_LOG_OVF]    = log_drop;
     int_set[INT_CLEAR_DONE] = i_clear_done && !clear_done_r;
   end
@@ -376,7 +432,7 @@ module cla_csr
       clear_done_r     <= 1'b0;
       profile_r        <= {NUM_PROFILES{PROFILE_RESET}};
     end else begin
-      resume_r     <= write_reg && write_word == A_CTRL && i_csr_wstrb[0] && i_csr_wdata[1];
+      resume_r     <= write_reg && write_word_r == A_CTRL && write_strobe_r[0] && write_data_r[1];
       clear_done_r <= clear_done_r || i_clear_done;
 
       // Engine updates, overridden by a host write in the same cycle
@@ -386,54 +442,61 @@ module cla_csr
       int_status_r <= int_status_r | int_set;
 
       if (write_reg) begin
-        case (write_word)
-          A_CTRL: if (i_csr_wstrb[0]) ring_en_r <= i_csr_wdata[0];
+        case (write_word_r)
+          A_CTRL: if (write_strobe_r[0]) ring_en_r <= write_data_r[0];
           A_INT_STATUS:
-          int_status_r <= (int_status_r & ~INTS'(merge('0, i_csr_wdata, i_csr_wstrb))) | int_set;
-          A_INT_ENABLE: int_enable_r <= INTS'(merge(32'(int_enable_r), i_csr_wdata, i_csr_wstrb));
+          int_status_r <= (int_status_r & ~INTS'(merge(
+              '0, write_data_r, write_strobe_r
+          ))) | int_set;
+          A_INT_ENABLE:
+          int_enable_r <= INTS'(merge(32'(int_enable_r), write_data_r, write_strobe_r));
           A_CMD_BASE_LO:
-          cmd_base_r[31:7] <= merge(cmd_base_r[31:0], i_csr_wdata, i_csr_wstrb) [31:7];
-          A_CMD_BASE_HI: cmd_base_r[63:32] <= merge(cmd_base_r[63:32], i_csr_wdata, i_csr_wstrb);
-          A_CMD_SIZE: cmd_size_r <= 16'(merge(32'(cmd_size_r), i_csr_wdata, i_csr_wstrb));
-          A_CMD_PROD: cmd_prod_r <= 16'(merge(32'(cmd_prod_r), i_csr_wdata, i_csr_wstrb));
+          cmd_base_r[31:7] <= merge(cmd_base_r[31:0], write_data_r, write_strobe_r) [31:7];
+          A_CMD_BASE_HI:
+          cmd_base_r[63:32] <= merge(cmd_base_r[63:32], write_data_r, write_strobe_r);
+          A_CMD_SIZE: cmd_size_r <= 16'(merge(32'(cmd_size_r), write_data_r, write_strobe_r));
+          A_CMD_PROD: cmd_prod_r <= 16'(merge(32'(cmd_prod_r), write_data_r, write_strobe_r));
           A_CMD_CONS: begin
             if (i_halted || !ring_en_r) begin
-              cmd_cons_r <= 16'(merge(32'(cmd_cons_r), i_csr_wdata, i_csr_wstrb));
+              cmd_cons_r <= 16'(merge(32'(cmd_cons_r), write_data_r, write_strobe_r));
             end
           end
           A_CPL_BASE_LO:
-          cpl_base_r[31:4] <= merge(cpl_base_r[31:0], i_csr_wdata, i_csr_wstrb) [31:4];
-          A_CPL_BASE_HI: cpl_base_r[63:32] <= merge(cpl_base_r[63:32], i_csr_wdata, i_csr_wstrb);
-          A_CPL_SIZE: cpl_size_r <= 16'(merge(32'(cpl_size_r), i_csr_wdata, i_csr_wstrb));
+          cpl_base_r[31:4] <= merge(cpl_base_r[31:0], write_data_r, write_strobe_r) [31:4];
+          A_CPL_BASE_HI:
+          cpl_base_r[63:32] <= merge(cpl_base_r[63:32], write_data_r, write_strobe_r);
+          A_CPL_SIZE: cpl_size_r <= 16'(merge(32'(cpl_size_r), write_data_r, write_strobe_r));
           A_CPL_PROD: begin
-            if (!ring_en_r) cpl_prod_r <= 16'(merge(32'(cpl_prod_r), i_csr_wdata, i_csr_wstrb));
+            if (!ring_en_r) cpl_prod_r <= 16'(merge(32'(cpl_prod_r), write_data_r, write_strobe_r));
           end
-          A_CPL_CONS: cpl_cons_r <= 16'(merge(32'(cpl_cons_r), i_csr_wdata, i_csr_wstrb));
-          A_UPD_SHARE: upd_share_r <= 16'(merge(32'(upd_share_r), i_csr_wdata, i_csr_wstrb));
+          A_CPL_CONS: cpl_cons_r <= 16'(merge(32'(cpl_cons_r), write_data_r, write_strobe_r));
+          A_UPD_SHARE: upd_share_r <= 16'(merge(32'(upd_share_r), write_data_r, write_strobe_r));
           A_DEFAULT_ACTION: begin
             default_action_r <=
-                ACTION_IDX_W'(merge(32'(default_action_r), i_csr_wdata, i_csr_wstrb));
+                ACTION_IDX_W'(merge(32'(default_action_r), write_data_r, write_strobe_r));
           end
           A_FAIL_ACTION_LO:
-          fail_action_r[31:0] <= merge(fail_action_r[31:0], i_csr_wdata, i_csr_wstrb);
+          fail_action_r[31:0] <= merge(fail_action_r[31:0], write_data_r, write_strobe_r);
           A_FAIL_ACTION_HI: begin
-            fail_action_r[63:32] <= merge(fail_action_r[63:32], i_csr_wdata, i_csr_wstrb);
+            fail_action_r[63:32] <= merge(fail_action_r[63:32], write_data_r, write_strobe_r);
           end
           A_FAIL_COUNTER: begin
-            fail_counter_r <= ACTION_IDX_W'(merge(32'(fail_counter_r), i_csr_wdata, i_csr_wstrb));
+            fail_counter_r <=
+                ACTION_IDX_W'(merge(32'(fail_counter_r), write_data_r, write_strobe_r));
           end
           // The value 3 is not a defined injection and is stored as 0
           A_ECC_INJECT: begin
-            if (i_csr_wstrb[0]) ecc_inject_r <= i_csr_wdata[1:0] == 2'd3 ? 2'd0 : i_csr_wdata[1:0];
+            if (write_strobe_r[0])
+              ecc_inject_r <= write_data_r[1:0] == 2'd3 ? 2'd0 : write_data_r[1:0];
           end
           default: begin
-            if (write_word >= A_PROFILE_FIRST && write_word <= A_PROFILE_LAST) begin
-              if (i_csr_wstrb[0])
-                profile_r[write_word[5:3]][write_word[2:0]].offset[7:0] <= i_csr_wdata[7:0];
-              if (i_csr_wstrb[1])
-                profile_r[write_word[5:3]][write_word[2:0]].offset[8] <= i_csr_wdata[8];
-              if (i_csr_wstrb[2])
-                profile_r[write_word[5:3]][write_word[2:0]].width <= i_csr_wdata[23:16];
+            if (write_word_r >= A_PROFILE_FIRST && write_word_r <= A_PROFILE_LAST) begin
+              if (write_strobe_r[0])
+                profile_r[write_word_r[5:3]][write_word_r[2:0]].offset[7:0] <= write_data_r[7:0];
+              if (write_strobe_r[1])
+                profile_r[write_word_r[5:3]][write_word_r[2:0]].offset[8] <= write_data_r[8];
+              if (write_strobe_r[2])
+                profile_r[write_word_r[5:3]][write_word_r[2:0]].width <= write_data_r[23:16];
             end
           end
         endcase
@@ -448,6 +511,27 @@ module cla_csr
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
+  // A 64-bit count steps in two halves, so neither carry chain is longer
+  // than 32 bits, and the late event only selects the stepped value.
+  function automatic logic [63:0] count_up(input logic [63:0] count);
+    logic [31:0] high;
+    high = &count[31:0] ? count[63:32] + 32'd1 : count[63:32];
+    return {high, count[31:0] + 32'd1};
+  endfunction
+
+  logic clear_corr;
+  logic clear_uncorr;
+  logic clear_lookup;
+  logic clear_hit;
+  logic clear_miss;
+
+  assign clear_corr   = write_reg && write_word_r == A_ECC_CORR_CNT;
+  assign clear_uncorr = write_reg && write_word_r == A_ECC_UNCORR_CNT;
+  assign clear_lookup = write_reg && write_word_r inside {A_LOOKUP_CNT_LO, A_LOOKUP_CNT_HI};
+  assign clear_hit    = write_reg && write_word_r inside {A_HIT_CNT_LO, A_HIT_CNT_HI};
+  assign clear_miss   = write_reg && write_word_r inside {A_MISS_CNT_LO, A_MISS_CNT_HI};
+
+  // The clear selects after the add, to keep the late select out of the carry chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       corr_count_r   <= '0;
@@ -459,26 +543,33 @@ module cla_csr
       hit_hi_r       <= '0;
       miss_hi_r      <= '0;
     end else begin
-      corr_count_r <= saturate_add(
-          write_reg && write_word == A_ECC_CORR_CNT ? '0 : corr_count_r, corr_events
+      corr_count_r <= clear_corr ? 32'(corr_events_r) : saturate_add(corr_count_r, corr_events_r);
+      uncorr_count_r <= clear_uncorr ? 32'(uncorr_events_r) : saturate_add(
+          uncorr_count_r, uncorr_events_r
       );
-      uncorr_count_r <= saturate_add(
-          write_reg && write_word == A_ECC_UNCORR_CNT ? '0 : uncorr_count_r, uncorr_events
-      );
-      lookup_count_r <= (write_reg && write_word inside {A_LOOKUP_CNT_LO, A_LOOKUP_CNT_HI} ?
-          '0 : lookup_count_r) + 64'(i_stat_lookup);
-      hit_count_r <= (write_reg && write_word inside {A_HIT_CNT_LO, A_HIT_CNT_HI} ?
-          '0 : hit_count_r) + 64'(i_stat_hit);
-      miss_count_r <= (write_reg && write_word inside {A_MISS_CNT_LO, A_MISS_CNT_HI} ?
-          '0 : miss_count_r) + 64'(i_stat_miss);
+      if (clear_lookup) begin
+        lookup_count_r <= 64'(i_stat_lookup);
+      end else if (i_stat_lookup) begin
+        lookup_count_r <= count_up(lookup_count_r);
+      end
+      if (clear_hit) begin
+        hit_count_r <= 64'(i_stat_hit);
+      end else if (i_stat_hit) begin
+        hit_count_r <= count_up(hit_count_r);
+      end
+      if (clear_miss) begin
+        miss_count_r <= 64'(i_stat_miss);
+      end else if (i_stat_miss) begin
+        miss_count_r <= count_up(miss_count_r);
+      end
 
       // A read of the low half latches the high half
-      if (read && read_ok && read_word == A_LOOKUP_CNT_LO) lookup_hi_r <= lookup_count_r[63:32];
-      if (read && read_ok && read_word == A_HIT_CNT_LO) hit_hi_r <= hit_count_r[63:32];
-      if (read && read_ok && read_word == A_MISS_CNT_LO) miss_hi_r <= miss_count_r[63:32];
-      if (write_reg && write_word inside {A_LOOKUP_CNT_LO, A_LOOKUP_CNT_HI}) lookup_hi_r <= '0;
-      if (write_reg && write_word inside {A_HIT_CNT_LO, A_HIT_CNT_HI}) hit_hi_r <= '0;
-      if (write_reg && write_word inside {A_MISS_CNT_LO, A_MISS_CNT_HI}) miss_hi_r <= '0;
+      if (read_reg && read_word_r == A_LOOKUP_CNT_LO) lookup_hi_r <= lookup_count_r[63:32];
+      if (read_reg && read_word_r == A_HIT_CNT_LO) hit_hi_r <= hit_count_r[63:32];
+      if (read_reg && read_word_r == A_MISS_CNT_LO) miss_hi_r <= miss_count_r[63:32];
+      if (clear_lookup) lookup_hi_r <= '0;
+      if (clear_hit) hit_hi_r <= '0;
+      if (clear_miss) miss_hi_r <= '0;
     end
   end
 
@@ -494,7 +585,7 @@ module cla_csr
   end
 
   assign log_drop = (log_push && !log_ready) || (i_log_upd_valid && log_held_r && i_log_res_valid);
-  assign log_pop  = read && read_ok && read_word == A_ERR_LOG_HI && log_valid;
+  assign log_pop  = read_pending_r && read_log_r && log_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -506,7 +597,7 @@ module cla_csr
       end else begin
         log_held_r <= log_held_r && i_log_res_valid;
       end
-      if (write_reg && write_word == A_ERR_LOG_STATUS && i_csr_wstrb[3] && i_csr_wdata[31]) begin
+      if (write_reg && write_word_r == A_ERR_LOG_STATUS && write_strobe_r[3] && write_data_r[31]) begin
         log_overflow_r <= log_drop;
       end else if (log_drop) begin
         log_overflow_r <= 1'b1;
@@ -583,6 +674,12 @@ module cla_csr
   a_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_irq == ((int_status_r & int_enable_r) != '0));
+
+  a_write_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |=> ##1 o_csr_bvalid);
+
+  a_read_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read |=> ##1 o_csr_rvalid);
 `endif
 
 endmodule

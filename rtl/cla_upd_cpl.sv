@@ -77,6 +77,11 @@ module cla_upd_cpl
   localparam int unsigned PAGE_BEATS = 256;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
+  localparam int unsigned HIGH_LSB = CPL_SHIFT + 16;
+  localparam int unsigned HIGH_W = 64 - HIGH_LSB;
+  localparam int unsigned CHUNK_W = 11;
+  localparam int unsigned CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned PAD_W = CHUNKS * CHUNK_W;
 
   typedef enum logic [1:0] {
     P_RDBK_FIRST,
@@ -101,66 +106,77 @@ module cla_upd_cpl
   endfunction
 
   // Entries
-  cpl_t                      entry_cpl_r      [ENTRIES];
-  logic       [DATA_A_W-1:0] entry_data_r     [ENTRIES];
-  logic       [        63:0] entry_addr_r     [ENTRIES];
-  log_entry_t                entry_log_r      [ENTRIES];
-  logic       [        15:0] entry_slot_r     [ENTRIES];
-  logic       [ BURST_W-1:0] entry_bursts_r   [ENTRIES];
-  logic       [ ENTRIES-1:0] entry_ready_r;
-  logic       [ ENTRIES-1:0] entry_rdbk_r;
-  logic       [ ENTRIES-1:0] entry_cpl_sent_r;
-  logic       [ ENTRIES-1:0] entry_acked_r;
-  logic       [ ENTRIES-1:0] entry_bad_r;
+  cpl_t                       entry_cpl_r      [ENTRIES];
+  logic       [ DATA_A_W-1:0] entry_data_r     [ENTRIES];
+  logic       [         63:0] entry_addr_r     [ENTRIES];
+  logic       [         51:0] entry_page_next_r[ENTRIES];
+  logic       [         63:0] entry_cpl_addr_r [ENTRIES];
+  log_entry_t                 entry_log_r      [ENTRIES];
+  logic       [  BURST_W-1:0] entry_bursts_r   [ENTRIES];
+  logic       [  ENTRIES-1:0] entry_ready_r;
+  logic       [  ENTRIES-1:0] entry_rdbk_r;
+  logic       [  ENTRIES-1:0] entry_cpl_sent_r;
+  logic       [  ENTRIES-1:0] entry_acked_r;
+  logic       [  ENTRIES-1:0] entry_bad_r;
 
-  logic       [   PTR_W-1:0] head_r;
-  logic       [   PTR_W-1:0] tail_r;
-  logic       [ COUNT_W-1:0] count_r;
-  logic       [        15:0] slot_r;
-  logic       [        15:0] slot_next_r;
-  logic       [        15:0] slot_inc;
-  logic       [        15:0] prod_inc;
+  logic       [    PTR_W-1:0] head_r;
+  logic       [    PTR_W-1:0] tail_r;
+  logic       [  COUNT_W-1:0] count_r;
+  logic       [         15:0] slot_r;
+  logic       [         15:0] slot_next_r;
+  logic       [         15:0] slot_inc;
+  logic       [         15:0] prod_inc;
+
+  // Completion ring base, one cycle late
+  logic       [CPL_SHIFT-1:0] base_offset_r;
+  logic       [         15:0] base_low_r;
+  logic       [    PAD_W-1:0] base_high_r;
+  logic       [    PAD_W-1:0] base_high_inc_r;
+  logic       [   CHUNKS-1:0] base_high_ones_r;
+  logic       [   HIGH_W-1:0] cpl_addr_high;
+  logic       [         16:0] cpl_low;
+  logic       [         63:0] cpl_addr;
 
   // Op results waiting
-  logic       [   PTR_W-1:0] wait_q_r         [ENTRIES];
-  logic       [   PTR_W-1:0] wait_head_r;
-  logic       [   PTR_W-1:0] wait_tail_r;
-  logic       [ COUNT_W-1:0] wait_count_r;
-  logic       [   PTR_W-1:0] done_entry;
+  logic       [    PTR_W-1:0] wait_q_r         [ENTRIES];
+  logic       [    PTR_W-1:0] wait_head_r;
+  logic       [    PTR_W-1:0] wait_tail_r;
+  logic       [  COUNT_W-1:0] wait_count_r;
+  logic       [    PTR_W-1:0] done_entry;
 
   // Writer
-  logic       [   PTR_W-1:0] write_r;
-  logic       [ COUNT_W-1:0] unsent_r;
-  phase_e                    phase_r;
-  logic                      burst_r;
-  phase_e                    burst_phase_r;
-  logic       [   PTR_W-1:0] burst_entry_r;
-  logic                      aw_valid_r;
-  logic       [        63:0] aw_addr_r;
-  logic       [         7:0] aw_len_r;
-  logic                      w_valid_r;
-  logic       [         1:0] w_beat_r;
-  logic       [         2:0] w_left_r;
-  logic                      bready_r;
+  logic       [    PTR_W-1:0] write_r;
+  logic       [  COUNT_W-1:0] unsent_r;
+  phase_e                     phase_r;
+  logic                       burst_r;
+  phase_e                     burst_phase_r;
+  logic       [    PTR_W-1:0] burst_entry_r;
+  logic                       aw_valid_r;
+  logic       [         63:0] aw_addr_r;
+  logic       [          7:0] aw_len_r;
+  logic                       w_valid_r;
+  logic       [          1:0] w_beat_r;
+  logic       [          2:0] w_left_r;
+  logic                       bready_r;
 
   // Responses
-  logic       [   PTR_W-1:0] resp_r;
-  logic       [   OUT_W-1:0] out_r;
-  logic                      err_r;
+  logic       [    PTR_W-1:0] resp_r;
+  logic       [    OUT_W-1:0] out_r;
+  logic                       err_r;
 
-  logic                      aw_fire;
-  logic                      w_fire;
-  logic                      b_fire;
-  logic                      b_bad;
-  logic                      b_is_cpl;
-  logic                      start;
-  logic                      retire;
-  logic       [         8:0] page_left;
-  logic       [         2:0] first_beats;
-  phase_e                    start_phase;
-  logic       [        63:0] start_addr;
-  logic       [         2:0] start_beats;
-  logic       [         1:0] start_beat;
+  logic                       aw_fire;
+  logic                       w_fire;
+  logic                       b_fire;
+  logic                       b_bad;
+  logic                       b_is_cpl;
+  logic                       start;
+  logic                       retire;
+  logic       [          8:0] page_left;
+  logic       [          2:0] first_beats;
+  phase_e                     start_phase;
+  logic       [         63:0] start_addr;
+  logic       [          2:0] start_beats;
+  logic       [          1:0] start_beat;
 
   assign aw_fire  = aw_valid_r && i_axi_awready;
   assign w_fire   = w_valid_r && i_axi_wready;
@@ -180,7 +196,7 @@ module cla_upd_cpl
 
   always_comb begin
     start_phase = P_CPL;
-    start_addr  = i_cpl_base + 64'({entry_slot_r[write_r], CPL_SHIFT'(0)});
+    start_addr  = entry_cpl_addr_r[write_r];
     start_beats = 3'd1;
     start_beat  = '0;
     if (entry_rdbk_r[write_r] && phase_r == P_RDBK_FIRST) begin
@@ -189,7 +205,7 @@ module cla_upd_cpl
       start_beats = first_beats;
     end else if (entry_rdbk_r[write_r] && phase_r == P_RDBK_SECOND) begin
       start_phase = P_RDBK_SECOND;
-      start_addr  = {entry_addr_r[write_r][63:12] + 52'd1, 12'h000};
+      start_addr  = {entry_page_next_r[write_r], 12'h000};
       start_beats = 3'(RDBK_BEATS) - first_beats;
       start_beat  = first_beats[1:0];
     end
@@ -331,13 +347,53 @@ module cla_upd_cpl
     end
   end
 
-  // Entry payload
+  // Completion address of the reserved slot, as a carry select: the base's
+  // upper part is incremented a cycle ahead, so only a 16-bit add is left
+  always_ff @(posedge i_clk) begin
+    base_offset_r <= i_cpl_base[CPL_SHIFT-1:0];
+    base_low_r    <= i_cpl_base[HIGH_LSB-1:CPL_SHIFT];
+  end
+
+  // Upper part in chunks, each with its increment and all-ones flag
+  logic [PAD_W-1:0] base_high_pad;
+  // Bits above HIGH_W only pad the last chunk
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PAD_W-1:0] high_select;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign base_high_pad = PAD_W'(i_cpl_base[63:HIGH_LSB]);
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      base_high_r[c*CHUNK_W+:CHUNK_W]     <= base_high_pad[c*CHUNK_W+:CHUNK_W];
+      base_high_inc_r[c*CHUNK_W+:CHUNK_W] <= base_high_pad[c*CHUNK_W+:CHUNK_W] + CHUNK_W'(1);
+      base_high_ones_r[c]                 <= &base_high_pad[c*CHUNK_W+:CHUNK_W];
+    end
+  end
+
+  always_comb begin
+    logic carry;
+    carry = cpl_low[16];
+    for (int c = 0; c < CHUNKS; c++) begin
+      high_select[c*CHUNK_W+:CHUNK_W] = carry ? base_high_inc_r[c*CHUNK_W+:CHUNK_W] :
+          base_high_r[c*CHUNK_W+:CHUNK_W];
+      carry = carry && base_high_ones_r[c];
+    end
+  end
+
+  assign cpl_addr_high = high_select[HIGH_W-1:0];
+
+  assign cpl_low = {1'b0, base_low_r} + {1'b0, slot_r};
+  assign cpl_addr = {cpl_addr_high, cpl_low[15:0], base_offset_r};
+
+  // Entry payload, with the burst addresses worked out as the entry is stored
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      entry_cpl_r[tail_r]  <= i_alloc_cpl;
-      entry_addr_r[tail_r] <= i_alloc_rdbk_addr;
-      entry_log_r[tail_r]  <= i_alloc_log;
-      entry_slot_r[tail_r] <= slot_r;
+      entry_cpl_r[tail_r]       <= i_alloc_cpl;
+      entry_addr_r[tail_r]      <= i_alloc_rdbk_addr;
+      entry_page_next_r[tail_r] <= i_alloc_rdbk_addr[63:12] + 52'd1;
+      entry_cpl_addr_r[tail_r]  <= cpl_addr;
+      entry_log_r[tail_r]       <= i_alloc_log;
       if (i_alloc_wait) wait_q_r[wait_tail_r] <= tail_r;
     end
     if (i_done_valid && entry_rdbk_r[done_entry]) begin

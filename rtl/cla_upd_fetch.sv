@@ -52,39 +52,52 @@ module cla_upd_fetch
   localparam int unsigned PTR_W = $clog2(SLOTS);
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned INDEX_SHIFT = $clog2(DESC_BYTES);
+  localparam int unsigned HIGH_LSB = INDEX_SHIFT + 16;
+  localparam int unsigned HIGH_W = 64 - HIGH_LSB;
+  localparam int unsigned CHUNK_W = 11;
+  localparam int unsigned CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned PAD_W = CHUNKS * CHUNK_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  logic [KEEP_BEATS-1:0][BEAT_W-1:0] slot_data_r     [SLOTS];
-  logic [          15:0]             slot_index_r    [SLOTS];
-  logic [     SLOTS-1:0]             slot_ready_r;
-  logic [     SLOTS-1:0]             slot_err_r;
-  logic [     PTR_W-1:0]             head_r;
-  logic [     PTR_W-1:0]             tail_r;
-  logic [     PTR_W-1:0]             fill_r;
-  logic [   COUNT_W-1:0]             used_r;
-  logic [   COUNT_W-1:0]             used_nxt;
+  logic [ KEEP_BEATS-1:0][BEAT_W-1:0] slot_data_r      [SLOTS];
+  logic [           15:0]             slot_index_r     [SLOTS];
+  logic [      SLOTS-1:0]             slot_ready_r;
+  logic [      SLOTS-1:0]             slot_err_r;
+  logic [      PTR_W-1:0]             head_r;
+  logic [      PTR_W-1:0]             tail_r;
+  logic [      PTR_W-1:0]             fill_r;
+  logic [    COUNT_W-1:0]             used_r;
+  logic [    COUNT_W-1:0]             used_nxt;
 
-  logic [          15:0]             fetch_index_r;
-  logic [          15:0]             fetch_index_inc;
-  logic                              fetch_err_r;
-  logic                              ar_valid_r;
-  logic [          63:0]             ar_addr_r;
-  logic                              ar_stale_r;
-  logic                              rready_r;
+  logic [           15:0]             fetch_index_r;
+  logic [           15:0]             fetch_index_inc;
+  logic                               fetch_err_r;
+  logic                               ar_valid_r;
+  logic [           63:0]             ar_addr_r;
+  logic [INDEX_SHIFT-1:0]             base_offset_r;
+  logic [           15:0]             base_low_r;
+  logic [      PAD_W-1:0]             base_high_r;
+  logic [      PAD_W-1:0]             base_high_inc_r;
+  logic [     CHUNKS-1:0]             base_high_ones_r;
+  logic [     HIGH_W-1:0]             fetch_addr_high;
+  logic [           16:0]             fetch_low;
+  logic [           63:0]             fetch_addr;
+  logic                               ar_stale_r;
+  logic                               rready_r;
 
-  logic [   COUNT_W-1:0]             out_r;
-  logic [   COUNT_W-1:0]             out_nxt;
-  logic [   COUNT_W-1:0]             drop_r;
-  logic [   COUNT_W-1:0]             drop_nxt;
-  logic [BEAT_IDX_W-1:0]             beat_r;
+  logic [    COUNT_W-1:0]             out_r;
+  logic [    COUNT_W-1:0]             out_nxt;
+  logic [    COUNT_W-1:0]             drop_r;
+  logic [    COUNT_W-1:0]             drop_nxt;
+  logic [ BEAT_IDX_W-1:0]             beat_r;
 
-  logic                              flush;
-  logic                              issue;
-  logic                              ar_fire;
-  logic                              r_fire;
-  logic                              r_end;
-  logic                              r_keep;
-  logic                              pop;
+  logic                               flush;
+  logic                               issue;
+  logic                               ar_fire;
+  logic                               r_fire;
+  logic                               r_end;
+  logic                               r_keep;
+  logic                               pop;
 
   // Handshakes
   assign flush = !i_run;
@@ -187,11 +200,51 @@ module cla_upd_fetch
     end
   end
 
+  // Descriptor address as a carry select. The ring base is taken one cycle
+  // late with its upper part already incremented, so only the 16-bit add of
+  // the index remains before ar_addr_r.
+  always_ff @(posedge i_clk) begin
+    base_offset_r <= i_cmd_base[INDEX_SHIFT-1:0];
+    base_low_r    <= i_cmd_base[HIGH_LSB-1:INDEX_SHIFT];
+  end
+
+  // Upper part in chunks, each with its increment and all-ones flag
+  logic [PAD_W-1:0] base_high_pad;
+  // Bits above HIGH_W only pad the last chunk
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PAD_W-1:0] high_select;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign base_high_pad = PAD_W'(i_cmd_base[63:HIGH_LSB]);
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      base_high_r[c*CHUNK_W+:CHUNK_W]     <= base_high_pad[c*CHUNK_W+:CHUNK_W];
+      base_high_inc_r[c*CHUNK_W+:CHUNK_W] <= base_high_pad[c*CHUNK_W+:CHUNK_W] + CHUNK_W'(1);
+      base_high_ones_r[c]                 <= &base_high_pad[c*CHUNK_W+:CHUNK_W];
+    end
+  end
+
+  always_comb begin
+    logic carry;
+    carry = fetch_low[16];
+    for (int c = 0; c < CHUNKS; c++) begin
+      high_select[c*CHUNK_W+:CHUNK_W] = carry ? base_high_inc_r[c*CHUNK_W+:CHUNK_W] :
+          base_high_r[c*CHUNK_W+:CHUNK_W];
+      carry = carry && base_high_ones_r[c];
+    end
+  end
+
+  assign fetch_addr_high = high_select[HIGH_W-1:0];
+
+  assign fetch_low = {1'b0, base_low_r} + {1'b0, fetch_index_r};
+  assign fetch_addr = {fetch_addr_high, fetch_low[15:0], base_offset_r};
+
   // Payload
   always_ff @(posedge i_clk) begin
     if (issue) begin
       slot_index_r[tail_r] <= fetch_index_r;
-      ar_addr_r            <= i_cmd_base + 64'({fetch_index_r, INDEX_SHIFT'(0)});
+      ar_addr_r            <= fetch_addr;
     end
     if (r_keep && 32'(beat_r) < KEEP_BEATS) begin
       slot_data_r[fill_r][beat_r] <= i_axi_rdata;
