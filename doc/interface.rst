@@ -553,7 +553,9 @@ The oldest kept completion is shown in ``SAVED_CPL0`` to ``SAVED_CPL3``.
 ``CTRL.RESUME`` takes effect once the outstanding write responses are in.
 The engine then writes every kept completion again at its own ring slot,
 oldest first (with its readback data), and continues at ``CMD_CONS``, the
-descriptor after the last executed one. A ``COMMIT`` or a read therefore
+descriptor after the last executed one. A kept completion keeps the ring address it was
+given when its descriptor executed, so a change of ``CPL_BASE`` during the
+halt does not move it. A ``COMMIT`` or a read therefore
 never runs twice and a completion is never lost. If ``CMD_CONS`` is written
 during such a halt, the kept completions are still written first.
 

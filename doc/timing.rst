@@ -74,25 +74,31 @@ Failing endpoints, ideal clock             5,251
 =========================================  ====================
 
 The clock is missed, so the run fails. The worst slack of each register group,
-with ideal clocks:
+with ideal clocks, follows. The rows of the register block, the bucket unit and
+the two engine address groups come from a later run of ``make synth`` on the
+RTL with their fixes (described below), in which each of these groups met the
+clock. The four tree rows come from another run of ``make synth`` on the
+restructured tree level (also described below), with the register groups
+listing its new cycle 2 registers.
 
 =========================================  ========  ==================================================
 Group                                      Slack     Worst path
 =========================================  ========  ==================================================
-Tree level, cycle 1 (read, syndrome)       +8.7 ps   macro row select to ``node_syndrome_r``
-Tree level, cycle 2 (correct, count, add)  -269.5 ps ``node_syndrome_r`` to ``child_index_r``
-Tree level, cycle 3 (child select)         -27.3 ps  ``gt_r`` to the next level's ``read_row_r``
-Tree leaf                                  +35.4 ps  last level to the leaf RAM row select
+Tree level, cycle 1 (read, syndrome)       +100.8 ps macro row select to ``node_syndrome_r``
+Tree level, cycle 2 (correct, count, add)  -8.7 ps   ``node_syndrome_r`` to ``child_over_r``
+Tree level, cycle 3 (child select)         -146.7 ps ``gt_r`` to the flop words of level 1's base RAM
+Tree leaf                                  +218.7 ps leaf RAM row select to ``leaf_syndrome_r``
 Bucket stage, cycle 1 (read, syndrome)     +63.5 ps  macro row select to ``syndrome_r``
 Bucket stage, cycle 2 (correct, compare)   +371.9 ps ``syndrome_r`` to the range compare registers
 Bucket stage, cycle 3 (match, merge)       +75.1 ps  ``best_r`` of stage 3 to ``best_r`` of stage 4
-Bucket unit, clear                         -434.2 ps ``clearing_r`` to the write data of every slot macro
-Command engine, fetch address add          -162.5 ps ``fetch_index_r`` to ``ar_addr_r``
-Command engine, completion address adds    -193.1 ps ``write_r`` to ``aw_addr_r``
+Bucket unit, other (clear)                 +104.5 ps macro row select to ``syndrome_r``
+Command engine, fetch address add          +131.3 ps ``fetch_index_r`` to ``ar_addr_r``
+Command engine, completion address adds    +236.7 ps ``write_r`` to ``aw_addr_r``
+Command engine, any                        +55.0 ps  ``slot_r`` to ``entry_cpl_addr_r``
 Key extractor                              +394.9 ps ``i_key_tuser`` to ``in_offset_r``
 Generation unit                            +244.9 ps ``gen_r`` to the key queue
 Resolver                                   +70.4 ps  ``i_res_tready`` to the result FIFO count
-Register block                             -534.5 ps ``i_csr_awaddr`` to ``hit_count_r``
+Register block                             +10.8 ps  ``uncorr_count_r`` to itself
 =========================================  ========  ==================================================
 
 Failing paths
@@ -100,41 +106,55 @@ Failing paths
 
 Each of these needs an RTL change, because the clock stays at 1667 ps.
 
-Register block, ``i_csr_awaddr`` to ``hit_count_r`` and ``lookup_count_r``
-  The write address is decoded straight from the port, arrives 333 ps into the
-  cycle, fans out to 63 loads as the clear select, and then feeds the 64-bit
-  counter add, which synthesis builds as a ripple chain behind the late
-  select. The fix is to add the increment to the held count and apply the
-  clear after the add, or to register the decoded write and clear a cycle
-  later. The error-log pop from ``i_csr_araddr`` (-266.9 ps to
-  ``u_log.ram_count_r``) has the same cause and fix.
+Tree level, cycle 2, ``node_syndrome_r`` to ``child_over_r``
+  The level keeps three cycles. Cycle 2 now counts, for every child number,
+  the children of its type ahead of it, each count a small adder tree of its
+  own. The range flags compare the base against the constant depth of each
+  level less the count, so no add comes first, and the count picks its flag
+  and adds the low three index bits. The endpoint compares are written as a
+  tree of halves, because synthesis had built them as a ripple chain. The
+  path left is the syndrome decode (fan-out of 31 and 15), the corrected
+  child types, the count (fan-out of 9) and the flag select, about 9 ps over
+  with the fan-outs unbuffered.
 
-Bucket unit, ``clearing_r`` to the slot macros' ``wd_in``
-  One register steers the clear word into the write data of every slot macro
-  of the tree (about 250 bits by 8 stages). The fix is a copy of the clear
-  state in each stage.
+Tree level, cycle 3, ``gt_r`` to the flop words of level 1's base RAM
+  Cycle 3 finishes the kind of every child number from registers while the
+  chunks combine, so the cut bits select only the kind, the read flag and the
+  low index bits. The read flag (``read_here`` of the walk) tells the next
+  level that the lookup reads there, decoded a level ahead, and the next
+  level's ports take it in their last gates. The paths into the next level's
+  macros and row registers now pass. Level 1's base RAM is small enough to be
+  built of flops, and there the read flag and the lookup index still reach
+  the write enable of every word, through the one address of the RAM
+  wrapper, with fan-outs of 81, 33 and 42 that the ideal timing leaves
+  unbuffered. No write ever uses the lookup's address, so a write address of
+  its own in the flop form of the wrapper would take the lookup off this
+  path. The layout estimate of the same run met the clock with 6 ps to spare,
+  its worst path in cycle 1 of a level.
 
-Tree level, cycle 2, ``node_syndrome_r`` to ``child_index_r`` and ``child_bad_r``
-  The path is the syndrome decode (fan-out of about 20), correction of the
-  child types, the count of same-type children in full adders, then the
-  select among the precomputed base sums and the depth check, about 1.9 ns in
-  all. A level of four cycles fixes it: correction with the base sums and
-  their range flags in cycle 2, the counts in cycle 3 and the select in cycle
-  4. That adds one cycle a level, which keeps the default build at 72 cycles
-  and the largest build at 112, inside the latency limits.
+Closed paths
+------------
 
-Tree level, cycle 3, ``gt_r`` to the next level's ``read_row_r``
-  The chunk combine, the cut bits and the child select run straight into the
-  next level's level compare and macro row decode. The extra cycle above also
-  gives this path a register.
+These paths failed in the first run and were closed in the RTL.
 
-Command engine, ``fetch_index_r`` to ``ar_addr_r``
-  The ring base plus the shifted index is a 64-bit add in one cycle. The fix
-  is a running fetch address that steps by one descriptor, reloaded with the
-  base when the ring restarts.
+Register block
+  The AXI4-Lite slave registers an accepted request and carries it out in
+  the next cycle, which also raises the response. Ready still follows
+  ``i_rst_n``, so the port answers in the first cycle after reset, but a
+  response comes one cycle later than before. The counters select the clear
+  after the add, a 64-bit count steps in two 32-bit halves, and the ECC
+  events are counted one cycle after they arrive. The error-log pop is
+  decoded when the read is accepted.
 
-Command engine, ``write_r`` to ``aw_addr_r``
-  The entry select feeds the 52-bit page increment and the completion
-  address add before the burst register. The fix is to compute the next page
-  address and the completion address when an entry is stored, so the start of
-  a burst only selects.
+Bucket unit, clear
+  The zero data of the clear comes from a per-stage slot write flag, which is
+  reset low and stays low until the clear is done. The one ``clearing_r`` no
+  longer drives the data pins of every slot macro.
+
+Command engine, address adds
+  The ring bases are taken one cycle late, split in 11-bit chunks with their
+  increments and all-ones flags held in registers, so only a 16-bit add of
+  the index or slot remains before the address register (a carry select).
+  The completion writer works out the completion address and the next 4 KB
+  page of a readback when an entry is stored, so starting a burst only
+  selects.
