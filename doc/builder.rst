@@ -38,45 +38,77 @@ from its lowest to its highest match, which is enough to place the rule.
 
 A node with more rules than ``BUCKET_STAGES`` is cut. The cut fields are
 those whose number of distinct rule ranges inside the box reaches the mean
-over the fields, largest counts first, at most three. Each cut field gets one
-endpoint by the weighted segment-balanced rule: with ``S[j]`` the number of
-rules that cover elementary interval ``j`` of the box, the cut is the
-smallest ``m`` for which ``S[0] + ... + S[m]`` exceeds half of the sum. Up to
-three cuts give two to eight children. An empty child needs no word, a child
-with at most ``BUCKET_STAGES`` rules becomes a leaf, and a larger one an
-internal node. At the last level every child must be a leaf, so a child with
-too many rules keeps the best ones and pushes the rest up.
+over the fields the tree may cut, largest counts first, at most three. Each
+cut field gets one endpoint by the weighted segment-balanced rule: with
+``S[j]`` the number of rules that cover elementary interval ``j`` of the box,
+the cut is the smallest ``m`` for which ``S[0] + ... + S[m]`` exceeds half of
+the sum. Up to three cuts give two to eight children. An empty child needs no
+word, a child with at most ``BUCKET_STAGES`` rules becomes a leaf, and a
+larger one an internal node. At the last level every child must be a leaf, so
+a child with too many rules keeps the best ones and pushes the rest up.
+
+The mean rule alone often picks a port next to an address, and a cut in the
+destination port copies every rule with a wildcard port into both halves.
+We therefore drop a chosen cut that runs through more than 10% of the node's
+rules, as long as another chosen cut stays. Two kinds of node keep every
+chosen cut: nodes of at most ``2 * BUCKET_STAGES`` rules, and nodes whose
+rules could not reach leaves in the levels left with one cut per level. Their
+fanout keeps the tree within ``NODE_STAGES`` and keeps the deep level
+memories from overflowing, and bucket merge takes back most of the copies
+they make between sibling leaves.
 
 Before a node is cut, the rules behind the best rule that covers its whole
 box are dropped from it, because they can never win there. The covering rule
 is then pinned to the tree, so push-up cannot take it away from the rules it
 hides.
 
+Rules to trees
+--------------
+
+The block has ``NUM_TREES`` trees of fixed size, and a rule that is wide in
+a field a tree cuts is copied into many of its leaves. We therefore decide
+a rule's tree by its largeness before any cut, in the spirit of the
+separable trees of EffiCuts, which "Fast Packet Classification using
+Recursive Endpoint-Cutting and Bucket Compression on FPGA" reviews in
+section 2.2. We look at the two fields with the most endpoints (the two
+addresses in ``ipv4`` and ``ipv6``). A rule is wide in one of them when it
+covers more than 1/256 of the field's elementary intervals, and at least
+``2 * BUCKET_STAGES`` of them. That gives four groups:
+
+=====  ============================  ==========================================
+Group  Rules                         Tree
+=====  ============================  ==========================================
+0      Narrow in both fields         Any tree but the last, as filler
+1      Wide in the first field only  A tree that never cuts the first field
+2      Wide in the second only       A tree that never cuts the second field
+3      Wide in both                  The last tree, which cuts every field
+=====  ============================  ==========================================
+
+For example, a rule ``SA=* DA=10.1.2.3/32`` belongs to the group that is
+wide in the source address, and its tree cuts the destination and the
+ports, so it lands in one leaf. Trees are built in order: the tree of group
+1, the tree of group 2, any further trees, and the last tree. Each takes its
+own group and then narrow rules in address order until its merged buckets are
+about 97% used (the slice is adjusted by the measured use, as below). Once
+the narrow rules run out, the trees before the last take the rules meant for
+the last tree. A rule that a tree pushes up, and a group 1 or 2 rule that its
+tree cannot hold, goes on to the last tree. With fewer than four trees,
+group 2 and then group 1 join the last tree.
+
 Push-up
 -------
 
 Each rule counts the leaves it reaches in the tree. When a cut would take a
-rule past the duplication limit, the rule is pushed up: it leaves the tree and
-goes to the next one, as the recursive endpoint cutting of section 3.2 does.
-The last tree pushes nothing. The limit starts at 8. A tree that has taken
-every remaining rule and still has room raises its limit fourfold, and when
-the last tree does not fit the whole forest is built again with limits of 32
-and then 256.
+rule past the duplication limit, the rule is pushed up and leaves the tree,
+as the recursive endpoint cutting of section 3.2 does, and it is placed with
+the rules of the last tree. The last tree pushes nothing. The limit starts at
+8. A tree that has taken every remaining rule and still has room raises its
+limit fourfold, and when the last tree does not fit the whole forest is built
+again with limits of 32 and then 256.
 
-Rules to trees
---------------
-
-The block has ``NUM_TREES`` trees of fixed size, so a tree takes only a
-slice of the rules still to place. We group the rules by the two fields with
-the most distinct values, as the grouping by prefix length of "Set Pruning
-Segment Trees for Packet Classification" (section III) does. A rule is open
-in a field when it spans more than half of the field's bits. The order is:
-rules narrow in both fields, then the larger group open in one field, then
-the smaller group open in the other, then rules open in both, each group in
-address order. Tree 0 takes the first slice, and its pushed rules join the
-remainder for tree 1, and so on. A slice starts at 80% of the tree's slots
-and grows or shrinks with the tree's use of merged buckets, leaves and node
-words, so a tree whose slots run out spills into the next.
+A tree's slice of filler starts at 80% of its slots and grows or shrinks with
+the tree's use of merged buckets, leaves and node words, so a tree whose
+slots run out leaves the rest of the narrow rules to the next one.
 
 Levels and leaves
 -----------------
@@ -149,21 +181,29 @@ visibility 13 bits per generation (both counted). The ACL-style table must
 stay within 64 bytes per rule and both tables must fit, and the script exits
 with status 1 otherwise.
 
-Neither table fits yet. ``python3 dv/builder/fit.py`` exits with status 1
-after about two and a half minutes, and ``--trace`` shows where each build
-stops:
+The figures below are from ``python3 dv/builder/fit.py`` (seed 1), which
+exits with status 1 because the firewall-style table does not fit. It runs
+for about 80 seconds.
 
-* ACL-style, 32,768 rules: with the limit at 8, trees 0 to 2 take 9,448,
-  9,479 and 8,729 rules at 92 to 98% of their merged buckets, and the rules
-  left for tree 3 make a tree of more than 15,350 nodes and leaves. Limits of
-  32 and 256 end the same way.
-* Firewall-style, 16,384 rules: tree 0 takes the whole table but pushes up
-  about 9,400 rules, trees 1 and 2 keep only a few hundred of them, and tree
-  3 again cannot hold the rest.
+=================  ============  ==============  ============================
+Table              Bytes/rule    Slots per rule  Result
+=================  ============  ==============  ============================
+ACL-style, 32,768  52.1          1.44            Fits, 2,000 lookups checked
+Firewall, 16,384   not reached                   Last tree does not fit
+=================  ============  ==============  ============================
 
-The rules left for the last tree are mostly wide rules nested over many
-narrow ones (a /16 destination with a wildcard source, for example), which
-push-up sends on from every tree and which copy into many leaves of any tree
-that also holds the narrow rules. Smaller builds fit: a 4,000-rule ACL-style
-table fits the default build, and every build of the tests above fits its
-few hundred rules.
+The ACL-style table holds 8,933, 8,857, 11,214 and 3,764 rules in trees 0 to
+3, on 1,457, 1,533, 1,507 and 1,514 of the 1,536 merged buckets (47,070
+slots, 5,426 nodes and 16,972 leaves in all). The margin is small: tree 1 is
+within 3 buckets of full, and the last tree holds the 181 rules wide in both
+addresses (a wildcard source with a /16 destination, for example), which are
+copied into many leaves of the narrow rules beside them.
+
+For the firewall-style table, trees 0 and 1 take slices of about 7,300 and
+7,700 rules, the narrow rules and those wide in one address. Tree 2 then
+takes the 1,341 rules wide in both addresses (wildcard or /16 to /23
+addresses over port ranges, which overlap deeply) with push-up, but about
+1,000 of them are still left for the last tree under every duplication
+limit, and there they need more than 15,350 nodes and leaves against 4,096
+nodes and 8,192 leaves. Smaller builds fit: every build of the tests above
+fits its few hundred rules.

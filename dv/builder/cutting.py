@@ -6,9 +6,10 @@ whose count of distinct values in the node reaches the mean over the fields is
 a cut field (at most three, largest counts first), and each gets one minus-1
 endpoint picked by the weighted segment-balanced rule. Rules that would be
 copied into more leaves than the duplication limit are pushed up into the next
-tree (section 3.2). We work in rank space: every field value is replaced by
-the index of its elementary interval, so 128-bit fields cost the same as
-16-bit ones.
+tree (section 3.2). A tree may be kept off some fields, and a chosen cut that
+runs through many of a node's rules is dropped while the levels allow. We
+work in rank space: every field value is replaced by the index of its
+elementary interval, so 128-bit fields cost the same as 16-bit ones.
 """
 
 from bisect import bisect_left
@@ -114,12 +115,16 @@ class TreeBuilder:
 
     dup_limit is the most leaves a rule may sit in before it is pushed up
     (None keeps every rule, as the last tree must). max_hops is the number of
-    internal levels on any path.
+    internal levels on any path. fields masks the fields the tree may cut.
+    With straddle set, a chosen cut that runs through more than that share
+    of the node's rules is dropped while another chosen cut stays.
     """
 
     def __init__(self, space, bucket_stages, max_hops, dup_limit=None, max_cuts=3,
-                 max_nodes=1 << 30, leaf_limit=None):
+                 max_nodes=1 << 30, leaf_limit=None, fields=None, straddle=None):
         self.space = space
+        self.fields = None if fields is None else np.asarray(fields, dtype=bool)
+        self.straddle = straddle
         self.leaf_limit = leaf_limit or bucket_stages
         self.max_nodes = max_nodes
         self.stages = bucket_stages
@@ -206,9 +211,11 @@ class TreeBuilder:
         distinct = np.array([np.unique(lo[f] * span[f] + hi[f]).size for f in range(nfields)])
         cuttable = np.array([(lo[f] > work.lo[f]).any() or (hi[f] < work.hi[f]).any()
                              for f in range(nfields)])
+        if self.fields is not None:
+            cuttable &= self.fields
         if not cuttable.any():
             return self._overflow(work, rules)
-        mean = distinct.mean()
+        mean = distinct.mean() if self.fields is None else distinct[self.fields].mean()
         chosen = [f for f in np.argsort(-distinct, kind="stable")
                   if cuttable[f] and distinct[f] >= mean][:self.max_cuts]
         if not chosen:
@@ -226,6 +233,16 @@ class TreeBuilder:
             weight = np.cumsum(np.cumsum(steps)[:ends.size + 1])
             m = int(np.searchsorted(weight, weight[-1] / 2.0, side="right"))
             cuts.append((int(f), int(ends[min(m, ends.size - 1)])))
+
+        # Drop cuts that copy many rules. Small nodes and nodes short of
+        # levels keep every chosen cut, because their fanout is what keeps a
+        # tree within its levels and its deepest level memories.
+        few_levels = rules.size / self.stages >= 2 ** (self.max_hops - work.hop - 1)
+        small = rules.size <= 2 * self.stages
+        if self.straddle is not None and len(cuts) > 1 and not (few_levels or small):
+            across = [int(((lo[f] <= j) & (hi[f] > j)).sum()) for f, j in cuts]
+            keep = [c for c, a in zip(cuts, across) if a <= self.straddle * rules.size]
+            cuts = keep or [cuts[int(np.argmin(across))]]
 
         # Children
         left = [lo[f] <= j for f, j in cuts]

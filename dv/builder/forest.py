@@ -1,10 +1,10 @@
 """A forest of trees for one rule set, its memory use and its descriptors.
 
-Tree t takes a slice of the rules still to place, in an order that keeps
-nearby rules together, and passes on the rules it pushes up. When a tree runs
-out of merged buckets, leaves or node words, we shrink its slice and the rest
-spills into the next tree. The last tree pushes nothing: whatever it cannot
-hold makes the build fail.
+Rules are sorted into groups by which of the two main fields they are wide
+in, and each group gets a tree that does not cut its wide field. Narrow rules
+fill the trees up to their merged buckets, and the last tree takes the rules
+wide in both fields with whatever the others push up or leave. The last tree
+pushes nothing: whatever it cannot hold makes the build fail.
 """
 
 from dataclasses import dataclass
@@ -30,6 +30,7 @@ class Options:
     leaf_limit: int = 0
     fill_target: float = 0.97
     attempts: int = 6
+    straddle: float = 0.1
 
 
 class TreeBuild:
@@ -65,54 +66,80 @@ class Forest:
 
     # Build
 
-    def _order(self, members):
-        """Rules grouped by which of the two main fields they leave open.
+    def _groups(self):
+        """Rule numbers of the four largeness groups, each in address order.
 
-        We group rules by prefix length as in the grouping of "Set Pruning
-        Segment Trees for Packet Classification" (section III): a field is
-        open in a rule when the rule spans more than half of its bits. The
-        smaller open group comes first, then the rules narrow in both fields,
-        then the larger open group and last the rules open in both, each
-        group in place order. Trees take slices of this order, so a tree
-        mixes the narrow rules with at most one open group, which its cuts
-        on the other field do not copy.
+        A rule is wide in a field when it spans more than 1/256 of the
+        field's elementary intervals (and at least two leaves' worth). We
+        look at the two fields with the most endpoints. Group 0 is narrow in
+        both, group 1 wide in the first only, group 2 wide in the second only
+        and group 3 wide in both.
         """
-        space, layout = self.space, self.ruleset.layout
-        if not hasattr(self, "_group"):
-            nfields = len(layout.fields)
-            distinct = np.array([np.unique(space.lo[f]).size for f in range(nfields)])
-            self._major = np.argsort(-distinct, kind="stable")
-            wide = np.zeros((nfields, len(self.ruleset.rules)), dtype=bool)
-            for f, fld in enumerate(layout.fields):
-                spans = [field_interval(fld, r.fields[f]) for r in self.ruleset.rules]
-                wide[f] = [(hi - lo + 1).bit_length() - 1 > fld.width // 2 for lo, hi in spans]
-            first, second = (wide[self._major[0]], wide[self._major[1]]) if nfields > 1 else (
-                wide[self._major[0]], np.zeros_like(wide[0]))
-            open_first = first & ~second
-            open_second = second & ~first
-            small, large = ((open_first, open_second) if open_first.sum() <= open_second.sum()
-                            else (open_second, open_first))
-            self._group = np.select([small, large, first & second], [2, 1, 3], default=0)
+        space, nfields = self.space, len(self.ruleset.layout.fields)
+        count = len(self.ruleset.rules)
+        self._major = np.argsort(-space.top, kind="stable")[:2]
+        wide = []
+        for f in self._major:
+            limit = max(2 * self.geo.bucket_stages, space.top[f] // 256)
+            wide.append(space.hi[f] - space.lo[f] + 1 > limit)
+        if nfields < 2:
+            wide.append(np.zeros(count, dtype=bool))
+        self._group = np.select([wide[0] & wide[1], wide[0], wide[1]], [3, 1, 2], default=0)
+        everything = self._order(np.arange(count, dtype=np.int64))
+        return [everything[self._group[everything] == g] for g in range(4)]
+
+    def _order(self, members):
+        """Rules in address order, by the first main field and then the second."""
+        space = self.space
         keys = [space.lo[f][members] for f in self._major[::-1]]
-        keys.append(self._group[members])
         return members[np.lexsort(keys)]
 
-    def _fit_tree(self, number, members, last):
-        """Builds tree `number` from a slice of `members`. The slice grows
-        while the tree has room and shrinks when it overflows. A tree that
-        takes every remaining rule and still has room raises its duplication
-        limit, so it keeps rules it would otherwise push up."""
+    def _plan(self, groups):
+        """Cut fields and first rules of every tree, in build order.
+
+        Group 1 gets a tree that never cuts its wide field, group 2 likewise,
+        and the last tree takes group 3 with whatever the others leave. The
+        trees in between start empty and take narrow rules, and once those
+        run out, the rules meant for the last tree. With fewer trees, groups 2
+        and then 1 go to the last tree.
+        """
+        nfields = len(self.ruleset.layout.fields)
+        every = np.ones(nfields, dtype=bool)
+        plan, last = [], [groups[3]]
+        for g in (1, 2):
+            if groups[g].size and len(plan) < self.geo.num_trees - 1:
+                fields = every.copy()
+                fields[self._major[g - 1]] = False
+                plan.append((fields, groups[g]))
+            else:
+                last.append(groups[g])
+        while len(plan) < self.geo.num_trees - 1:
+            plan.append((every, groups[0][:0]))
+        plan.append((every, np.concatenate(last)))
+        return plan
+
+    def _fit_tree(self, number, core, filler, last, fields):
+        """Builds tree `number` from its own rules and a slice of `filler`.
+        The slice grows while the tree has room and shrinks when it
+        overflows. A tree that takes every remaining rule and still has room
+        raises its duplication limit, so it keeps rules it would otherwise
+        push up."""
         geo, opts = self.geo, self.options
+        members = np.concatenate([core, filler])
         node_cap = sum(geo.level_span(level)[1] for level in range(geo.node_stages))
         bucket_start, bucket_cap = geo.bucket_span()
         slot_cap = bucket_cap * geo.bucket_stages
         limit = None if last else self.dup_limit
-        size = len(members) if last else min(len(members), int(slot_cap * 0.8))
+        if last:
+            size = len(members)
+        else:
+            size = min(len(members), max(len(core), int(slot_cap * 0.8)))
         best = None
         for _ in range(opts.attempts):
             builder = TreeBuilder(self.space, geo.bucket_stages, geo.node_stages, limit,
                                   max_nodes=(node_cap + geo.leaf_span()[1]) * 5 // 4,
-                                  leaf_limit=opts.leaf_limit or None)
+                                  leaf_limit=opts.leaf_limit or None,
+                                  fields=None if last else fields, straddle=opts.straddle)
             try:
                 tree = builder.build(members[:size])
                 use, result = self._try_tree(number, tree, bucket_start, bucket_cap)
@@ -120,12 +147,13 @@ class Forest:
                 self._why = str(err)
                 use, result = 2.0, None
             if self.trace:
-                print(f"tree {number}: {size} of {len(members)} rules, limit {limit}, "
-                      f"use {use:.3f}, {'fits' if result is not None else self._why}")
+                print(f"tree {number}: {size} of {len(members)} rules ({len(core)} own), "
+                      f"limit {limit}, use {use:.3f}, "
+                      f"{'fits' if result is not None else self._why}", flush=True)
             if result is not None:
                 if best is None or len(result.tree.rules) > len(best[1].tree.rules):
                     best = (size, result)
-                if last or use > opts.fill_target * 0.95:
+                if last or use > opts.fill_target * 0.97:
                     break
                 if size < len(members):
                     size = min(len(members), int(size * opts.fill_target / max(use, 0.05)))
@@ -185,14 +213,29 @@ class Forest:
 
     def _build_once(self):
         rules = self.ruleset.rules
-        todo = np.arange(len(rules), dtype=np.int64)
-        for number in range(self.geo.num_trees):
-            last = number == self.geo.num_trees - 1
-            todo = self._order(todo)
-            build, todo = self._fit_tree(number, todo, last)
+        groups = self._groups()
+        plan = self._plan(groups)
+        narrow, rest = groups[0], self._order(plan[-1][1])
+        for number, (fields, own) in enumerate(plan):
+            last = number == len(plan) - 1
+            if last:
+                own, filler = self._order(np.concatenate([narrow, rest])), own[:0]
+            elif narrow.size:
+                filler = narrow
+            else:
+                filler, rest = rest, rest[:0]
+            build, left = self._fit_tree(number, own, filler, last, fields)
             self.trees.append(build)
-        if len(todo):
-            raise FitError(f"{len(todo)} rules left after the last tree")
+
+            # Narrow rules that did not fit wait for the next tree, the rest
+            # go on to the last tree.
+            if filler is narrow:
+                waiting = np.zeros(len(rules), dtype=bool)
+                waiting[left] = True
+                waiting[build.tree.pushed] = False
+                narrow = narrow[waiting[narrow]]
+                left = left[~waiting[left]]
+            rest = self._order(np.concatenate([rest, left]))
         placed = sum(len(t.tree.rules) for t in self.trees)
         if placed != len(rules):
             raise FitError(f"{placed} of {len(rules)} rules placed")
