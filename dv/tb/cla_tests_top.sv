@@ -106,8 +106,17 @@ task automatic test_reset_mid_traffic();
   // Reset with descriptors in flight and traffic running
   u_consumer.mode = u_consumer.READY_RANDOM;
   push_random_keys(rules, 3000);
+  // Generation 1 is current, so the same table goes to generation 0 to be
+  // legal; the shared words it rewrites hold the same content.
   model.set_rules(rules);
-  foreach (descs[i]) if (descs[i].opcode != OPC_COMMIT) ring_submit(descs[i]);
+  foreach (descs[i]) begin
+    if (descs[i].opcode != OPC_COMMIT) begin
+      tb_desc other;
+      other = descs[i].copy();
+      other.gen = 1'b0;
+      ring_submit(other);
+    end
+  end
   ring_doorbell();
   wait_cycles($urandom_range(300, 20));
   apply_reset(4);
