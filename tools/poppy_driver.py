@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Run a test manifest in poppy: one batch, one compile per distinct testbench."""
+
+import argparse
+import json
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+RECORD_RE = re.compile(r"^(\d+)\s+(.*)$")
+ERROR_RE = re.compile(r"^(ERROR|FATAL):")
+BUILD_ERROR_RE = re.compile(r"^(\S+:\d+: error:|poppy: error:)", re.MULTILINE)
+
+
+def row_words(test):
+    words = ["--top", test["top"]]
+    for file_list in test["file_lists"]:
+        words += ["-f", file_list]
+    for param in test["params"]:
+        words += ["-G", param]
+    words += ["--seed", str(test["seed"])]
+    return words + test["plusargs"]
+
+
+def verdict(record, text, timeout):
+    if record is None:
+        return "fail no record from the batch"
+    if record == "V EXIT status=0":
+        bad = [line for line in text.splitlines() if ERROR_RE.match(line)]
+        return f"fail exit 0 but the log has {bad[0]!r}" if bad else "pass"
+    if record == "V NONE timeout":
+        return f"fail timed out after {timeout} s"
+    match = re.match(r"V EXIT status=(\d+)$", record)
+    if match and BUILD_ERROR_RE.search(text):
+        return f"fail could not be built (exit status {match.group(1)})"
+    if match:
+        return f"fail exit status {match.group(1)}"
+    return f"fail {record}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("manifest")
+    parser.add_argument("work")
+    parser.add_argument("--poppy", default="poppy")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    tests = json.loads(Path(args.manifest).read_text(encoding="utf-8"))
+    work = Path(args.work)
+    batch = work / "batch"
+    shutil.rmtree(batch, ignore_errors=True)
+    work.mkdir(parents=True, exist_ok=True)
+
+    # Rows hold no quoting, so a plusarg may not contain a blank
+    lanes = work / "lanes.txt"
+    lanes.write_text("".join(" ".join(row_words(t)) + "\n" for t in tests), encoding="utf-8")
+
+    # One thread a run, because the batch already runs a row on every core.
+    # Extra threads per run nearly doubled the wall time of the top-level tests.
+    command = [args.poppy, "batch", "--plain", "--threads", "1", "--build-threads", "1",
+               "--lanes", str(lanes), "--out", str(batch),
+               "-j", str(args.jobs), "--timeout", str(args.timeout),
+               "--compile-timeout", str(args.build_timeout)]
+    print(" ".join(command), flush=True)
+    code = subprocess.call(command)
+    print(f"batch exit {code}", flush=True)
+
+    records = {}
+    records_path = batch / "records.txt"
+    if records_path.exists():
+        for line in records_path.read_text(encoding="utf-8").splitlines():
+            match = RECORD_RE.match(line.strip())
+            if match:
+                records[int(match.group(1))] = match.group(2).strip()
+
+    for index, test in enumerate(tests):
+        row = batch / "rows" / str(index)
+        text = ""
+        for stream in ("stdout", "stderr"):
+            path = row / stream
+            if path.exists():
+                text += path.read_text(encoding="utf-8", errors="replace")
+        header = f"$ {args.poppy} sim --threads 1 {' '.join(row_words(test))}\n"
+        Path(test["log"]).write_text(header + text, encoding="utf-8")
+        result = verdict(records.get(index), text, args.timeout)
+        Path(test["result"]).write_text(result + "\n", encoding="utf-8")
+    return code
+
+
+if __name__ == "__main__":
+    sys.exit(main())
