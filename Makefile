@@ -1,0 +1,181 @@
+# Coloane-ACL build, lint and test entry points. See tools/README.rst for
+# which tool runs each step.
+
+# Build parameters
+PROFILE       ?= ipv4
+NUM_TREES     ?= 4
+NODE_STAGES   ?= 12
+BUCKET_STAGES ?= 8
+OVF_ENTRIES   ?= 256
+
+TOP        := cla_top
+BUILD_NAME := $(PROFILE)-t$(NUM_TREES)-n$(NODE_STAGES)-b$(BUCKET_STAGES)-o$(OVF_ENTRIES)
+TOP_PARAMS := NUM_TREES=$(NUM_TREES) NODE_STAGES=$(NODE_STAGES) \
+	BUCKET_STAGES=$(BUCKET_STAGES) OVF_ENTRIES=$(OVF_ENTRIES)
+
+# Sources
+RTL_F   := rtl/cla_$(PROFILE).f
+MACRO_F := rtl/macros.f
+MACRO_FILES = $(shell sed -e 's/\#.*//' -e 's://.*::' -e '/^[-+]/d' $(MACRO_F) 2>/dev/null)
+MACRO_MODULES = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z0-9_]\{1,\}\).*/\1/p' \
+	$(MACRO_FILES) 2>/dev/null)
+
+# Shipped builds as PROFILE:NUM_TREES:NODE_STAGES:BUCKET_STAGES:OVF_ENTRIES
+LINT_BUILDS := ipv4:4:12:8:256 ipv4:1:20:16:256 ipv6:8:12:8:256 min:4:12:8:256
+
+# Tests
+TEST_LIST      := dv/tests/tests.txt
+KNOWN_FAILURES := dv/tests/known_failures.txt
+TEST_TIMEOUT   ?= 900
+BUILD_TIMEOUT  ?= 1800
+MODEL_TIMEOUT  ?= 300
+
+# Parallel jobs follow make -jN, else every core
+MAKE_JOBS := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
+JOBS      ?= $(or $(MAKE_JOBS),$(shell nproc))
+
+# Python: the system one runs the scripts, the venv runs the table builder
+HOST_PYTHON ?= python3
+VENV        := build/venv
+PYTHON      := $(VENV)/bin/python
+PY_PACKAGES := numpy==2.4.6
+
+# Open tools
+VERILATOR    ?= verilator
+SLANG        ?= slang
+RUMUR        ?= rumur
+LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	$(addprefix -G,$(TOP_PARAMS)) $(LINT_WAIVERS) -f $(RTL_F) -f $(MACRO_F)
+SLANG_LINT = $(SLANG) --top $(TOP) $(addprefix -G ,$(TOP_PARAMS)) -Wextra -Werror \
+	-f $(RTL_F) -f $(MACRO_F)
+
+SIM_DRIVER_verilator = $(HOST_PYTHON) dv/tests/verilator_driver.py --verilator $(VERILATOR)
+
+# Team tools: simulator, synthesis and the router
+include tools/tools.mk
+
+LINT_DIR := build/lint/$(BUILD_NAME)
+TEST_DIR := build/test/$(BUILD_NAME)/$(SIM)
+CASE_DIR := build/cases/$(BUILD_NAME)
+ELAB_DIR := build/elab/$(BUILD_NAME)
+
+.PHONY: all lint lint-build test cases elab model venv clean
+
+all: lint test elab
+
+# Lint
+
+# The builds run side by side and report in order
+lint:
+	@mkdir -p build/lint; \
+	for b in $(LINT_BUILDS); do \
+	  set -- $$(echo $$b | tr : ' '); \
+	  $(MAKE) --no-print-directory lint-build PROFILE=$$1 NUM_TREES=$$2 NODE_STAGES=$$3 \
+	    BUCKET_STAGES=$$4 OVF_ENTRIES=$$5 > build/lint/$$b.out 2>&1 & \
+	done; \
+	wait; \
+	status=0; \
+	for b in $(LINT_BUILDS); do \
+	  grep -v '^make' build/lint/$$b.out; \
+	  grep -q '^PASS ' build/lint/$$b.out || status=1; \
+	done; \
+	exit $$status
+
+# One line per build, with the first findings when it fails
+lint-build:
+	@rm -rf $(LINT_DIR) && mkdir -p $(LINT_DIR)
+	@failed=""; \
+	for f in $(RTL_F) $(MACRO_F); do \
+	  test -f $$f || failed="$$failed, missing $$f"; \
+	done; \
+	if [ -z "$$failed" ]; then \
+	  $(VERILATOR_LINT) > $(LINT_DIR)/verilator.log 2>&1 || failed="$$failed, verilator"; \
+	  $(SLANG_LINT) > $(LINT_DIR)/slang.log 2>&1 || failed="$$failed, slang"; \
+	fi; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS lint $(BUILD_NAME)"; \
+	else \
+	  echo "FAIL lint $(BUILD_NAME) ($${failed#, }; logs in $(LINT_DIR))"; \
+	  for t in verilator slang; do \
+	    case "$$failed" in *$$t*) \
+	      grep -E -m 15 '^%|: (error|warning):' $(LINT_DIR)/$$t.log | sed 's/^/  /';; \
+	    esac; \
+	  done; \
+	  exit 1; \
+	fi
+
+# Simulation
+
+$(VENV)/.done: Makefile
+	test -x $(PYTHON) || $(HOST_PYTHON) -m venv $(VENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check $(PY_PACKAGES)
+	touch $@
+
+venv: $(VENV)/.done
+
+# Tables that the table builder makes for the top-level tests of this build
+cases: venv
+	@rm -rf $(CASE_DIR) && mkdir -p $(CASE_DIR)
+	@if $(PYTHON) dv/builder/make_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
+	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --seed 1 \
+	    --out $(CASE_DIR) > $(CASE_DIR)/make_cases.log 2>&1; then \
+	  echo "PASS cases $(BUILD_NAME)"; \
+	else \
+	  echo "FAIL cases $(BUILD_NAME) (log in $(CASE_DIR)/make_cases.log)"; \
+	  tail -5 $(CASE_DIR)/make_cases.log | sed 's/^/  /'; \
+	fi
+
+test: venv cases
+	@$(HOST_PYTHON) dv/tests/regress.py \
+	  --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
+	  --build $(BUILD_NAME) --sim $(SIM) --driver "$(SIM_DRIVER_$(SIM))" \
+	  --out $(TEST_DIR) --rtl $(RTL_F) --rtl $(MACRO_F) \
+	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
+	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+
+# Synthesis lint: any finding fails
+
+elab:
+	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)
+	@for f in $(RTL_F) $(MACRO_F); do \
+	  test -f $$f || { echo "FAIL elab $(BUILD_NAME) (missing $$f)"; exit 1; }; \
+	done
+	@if $(SYN_LINT) > $(ELAB_DIR)/lint.log 2>&1 && \
+	    ! grep -E -q '$(SYN_LINT_FINDING)' $(ELAB_DIR)/lint.log; then \
+	  echo "PASS elab $(BUILD_NAME)"; \
+	else \
+	  echo "FAIL elab $(BUILD_NAME) (log in $(ELAB_DIR)/lint.log)"; \
+	  grep -v -E '$(SYN_LINT_NOISE)' $(ELAB_DIR)/lint.log | head -30 | sed 's/^/  /'; \
+	  exit 1; \
+	fi
+
+# Murphi models, outside CI
+
+model:
+	@command -v $(RUMUR) > /dev/null || \
+	  { apt-get update -qq && apt-get install -y -qq rumur > /dev/null; }
+	@models="$(wildcard model/*.m)"; \
+	test -n "$$models" || { echo "FAIL model (no model/*.m)"; exit 1; }; \
+	status=0; \
+	for m in $$models; do \
+	  name=$$(basename $$m .m); dir=build/model/$$name; mkdir -p $$dir; \
+	  if $(RUMUR) --output $$dir/$$name.c $$m > $$dir/rumur.log 2>&1 && \
+	     $(CC) -std=c11 -O2 -mcx16 -o $$dir/$$name $$dir/$$name.c -lpthread \
+	       > $$dir/cc.log 2>&1 && \
+	     timeout $(MODEL_TIMEOUT) $$dir/$$name > $$dir/check.log 2>&1; then \
+	    echo "PASS model $$name ($$(grep -E -o -m 1 '[0-9]+ states, [0-9]+ rules fired' $$dir/check.log))"; \
+	  else \
+	    echo "FAIL model $$name (logs in $$dir)"; \
+	    cat $$dir/rumur.log $$dir/cc.log 2>/dev/null | head -10 | sed 's/^/  /'; \
+	    tail -n 20 $$dir/check.log 2>/dev/null | sed 's/^/  /'; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Only the folders that these targets write, because build/ may hold
+# other work too
+clean:
+	rm -rf build/lint build/test build/cases build/elab build/model $(VENV)

@@ -1,0 +1,294 @@
+#!/usr/bin/env python3
+"""Run the test list on one build and report one line per test."""
+
+import argparse
+import fnmatch
+import json
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+NAME_RE = re.compile(r"^[A-Za-z0-9_.-]+$")
+UNIT_RE = re.compile(r"^unit:([A-Za-z0-9_]+)$")
+MEASURE_RE = re.compile(r"^\s*MEASURE\s+(\S+)\s+(\S+)\s*$")
+
+
+def read_lines(path):
+    """Yield (line number, text) for each line that is not blank or a comment."""
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.strip() and not line.lstrip().startswith("#"):
+                yield number, line
+
+
+def parse_tests(path):
+    # <name> <kind> <seed> [args...], kind being top, unit:<dir> or py
+    tests = []
+    errors = []
+    seen = set()
+    for number, line in read_lines(path):
+        where = f"{path}:{number}"
+        try:
+            words = shlex.split(line)
+        except ValueError as err:
+            errors.append((where, f"cannot split line: {err}"))
+            continue
+        if len(words) < 3:
+            errors.append((where, "expected <name> <kind> <seed> [args...]"))
+            continue
+        name, kind, seed = words[:3]
+        if not NAME_RE.match(name):
+            errors.append((where, f"bad test name {name!r}"))
+            continue
+        if name in seen:
+            errors.append((where, f"test {name} is listed twice"))
+            continue
+        if not seed.isdigit() or int(seed) == 0:
+            errors.append((where, f"seed of {name} must be a positive integer"))
+            continue
+        seen.add(name)
+        test = {"name": name, "kind": kind, "seed": int(seed), "args": words[3:]}
+        unit = UNIT_RE.match(kind)
+        if kind == "top":
+            test["top"] = "cla_tb"
+            test["tb_list"] = "dv/tb/cla_tb.f"
+        elif unit:
+            test["top"] = f"cla_{unit.group(1)}_tb"
+            test["tb_list"] = f"dv/unit/{unit.group(1)}/{unit.group(1)}_tb.f"
+        elif kind == "py":
+            if not test["args"]:
+                errors.append((where, f"py test {name} names no script"))
+                continue
+        else:
+            errors.append((where, f"unknown kind {kind!r} of {name}"))
+            continue
+        tests.append(test)
+    return tests, errors
+
+
+def parse_known(path, build, sim):
+    """Map test name to reason for the known failures that match this build."""
+    known = {}
+    errors = []
+    if not os.path.exists(path):
+        return known, errors
+    for number, line in read_lines(path):
+        words = line.split(None, 2)
+        if len(words) < 3:
+            errors.append((f"{path}:{number}", "expected <test> <build> <reason>"))
+            continue
+        name, pattern, reason = words
+        if ":" in pattern:
+            pattern_sim, pattern = pattern.split(":", 1)
+            if pattern_sim != sim:
+                continue
+        if fnmatch.fnmatchcase(build, pattern):
+            known[name] = reason.strip()
+    return known, errors
+
+
+def run_driver(args, sim_tests, results):
+    """Hand the simulator tests to the driver and collect its verdicts."""
+    out = Path(args.out)
+    manifest = []
+    for test in sim_tests:
+        lists = args.rtl + [test["tb_list"]]
+        missing = [f for f in lists if not os.path.exists(f)]
+        if missing:
+            reason = f"missing {' '.join(missing)}"
+            (out / "logs" / f"{test['name']}.log").write_text(reason + "\n", encoding="utf-8")
+            results[test["name"]] = ("fail", reason)
+            continue
+        params = args.param if test["kind"] == "top" else []
+        manifest.append({
+            "name": test["name"],
+            "top": test["top"],
+            "file_lists": lists,
+            "params": params,
+            "seed": test["seed"],
+            "plusargs": [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["args"]
+            + (args.top_plusarg if test["kind"] == "top" else []),
+            "log": str(out / "logs" / f"{test['name']}.log"),
+            "result": str(out / "logs" / f"{test['name']}.result"),
+        })
+    if not manifest:
+        return
+    if not args.driver.strip():
+        for entry in manifest:
+            results[entry["name"]] = ("fail", f"no driver for simulator {args.sim}")
+        return
+
+    manifest_path = out / "manifest.json"
+    manifest_path.write_text(json.dumps(manifest, indent=1) + "\n", encoding="utf-8")
+    command = shlex.split(args.driver) + [
+        str(manifest_path), str(out / "work"),
+        "--jobs", str(args.jobs),
+        "--timeout", str(args.timeout),
+        "--build-timeout", str(args.build_timeout),
+    ]
+    with open(out / "driver.log", "w", encoding="utf-8") as log:
+        try:
+            code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+        except OSError as err:
+            log.write(f"{err}\n")
+            code = None
+    for entry in manifest:
+        result = Path(entry["result"])
+        if result.exists():
+            verdict, _, reason = result.read_text(encoding="utf-8").strip().partition(" ")
+            results[entry["name"]] = (verdict, reason)
+        elif code is None:
+            results[entry["name"]] = ("fail", "simulator driver could not start")
+        else:
+            results[entry["name"]] = ("fail", f"no result (driver exit {code}, see {out}/driver.log)")
+
+
+def run_python(args, test):
+    out = Path(args.out) / "logs"
+    log_path = out / f"{test['name']}.log"
+    env = dict(os.environ, SEED=str(test["seed"]), TEST=test["name"])
+    command = [args.python] + test["args"]
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("$ " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env,
+                                  timeout=args.timeout, check=False).returncode
+        except subprocess.TimeoutExpired:
+            return ("fail", f"timed out after {args.timeout} s")
+        except OSError as err:
+            return ("fail", str(err))
+    return ("pass", "") if code == 0 else ("fail", f"exit status {code}")
+
+
+def first_errors(path, count=5):
+    lines = []
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                if line.startswith("$ "):
+                    continue
+                if re.search(r"error|fatal|assert|fail", line, re.IGNORECASE):
+                    lines.append(line.rstrip())
+                    if len(lines) == count:
+                        break
+    except OSError:
+        pass
+    return lines
+
+
+def measurements(path):
+    found = []
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                match = MEASURE_RE.match(line)
+                if match:
+                    found.append(match.groups())
+    except OSError:
+        pass
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--driver", default="")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--rtl", action="append", default=[])
+    parser.add_argument("--param", action="append", default=[])
+    parser.add_argument("--top-plusarg", action="append", default=[])
+    parser.add_argument("--python", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    out = Path(args.out)
+    (out / "logs").mkdir(parents=True, exist_ok=True)
+    for stale in (out / "logs").glob("*"):
+        stale.unlink()
+
+    if not os.path.exists(args.list):
+        print(f"FAIL {args.list} is missing")
+        print("0 passed, 1 failed")
+        return 1
+    tests, errors = parse_tests(args.list)
+    known, known_errors = parse_known(args.known, args.build, args.sim)
+    errors += known_errors
+    print(f"Running {len(tests)} tests on {args.build} with {args.sim}", flush=True)
+    start = time.monotonic()
+
+    results = {}
+    run_driver(args, [t for t in tests if t["kind"] != "py"], results)
+    python_tests = [t for t in tests if t["kind"] == "py"]
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, verdict in zip(python_tests, pool.map(lambda t: run_python(args, t),
+                                                        python_tests)):
+            results[test["name"]] = verdict
+
+    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+    summary = []
+    for where, message in errors:
+        counts["FAIL"] += 1
+        print(f"FAIL  {where}  ({message})")
+        summary.append(f"FAIL {where} {message}")
+    for test in tests:
+        name = test["name"]
+        verdict, reason = results.get(name, ("fail", "not run"))
+        log = out / "logs" / f"{name}.log"
+        if verdict == "pass":
+            status = "XPASS" if name in known else "PASS"
+            note = "  (listed as a known failure)" if name in known else ""
+        else:
+            status = "XFAIL" if name in known else "FAIL"
+            note = f"  ({reason}; known: {known[name]})" if name in known else f"  ({reason})"
+        counts[status] += 1
+        print(f"{status:5} {name}{note}", flush=True)
+        if status == "FAIL":
+            print(f"      log: {log}")
+            for line in first_errors(log):
+                print(f"      {line}")
+        summary.append(f"{status} {name} {reason}".rstrip())
+    (out / "results.txt").write_text("\n".join(summary) + "\n", encoding="utf-8")
+
+    # Equal values from several tests print once, and a value from a failed
+    # test is marked as such
+    grouped = {}
+    for test in tests:
+        passed = results.get(test["name"], ("fail", ""))[0] == "pass"
+        for name, value in measurements(out / "logs" / f"{test['name']}.log"):
+            grouped.setdefault((name, value, passed), []).append(test["name"])
+    found = []
+    for (name, value, passed), names in grouped.items():
+        notes = [f"+{len(names) - 1} more"] if len(names) > 1 else []
+        notes += [] if passed else ["failed"]
+        mark = f" ({', '.join(notes)})" if notes else ""
+        found.append(f"MEASURE {name} {value} build={args.build} test={names[0]}{mark}")
+    if found:
+        print("Measurements")
+        for line in found:
+            print(line)
+    (out / "measurements.txt").write_text("".join(f"{line}\n" for line in found),
+                                          encoding="utf-8")
+
+    if not tests and not errors:
+        print(f"FAIL  {args.list} lists no test")
+        counts["FAIL"] += 1
+    print(f"Wall time {time.monotonic() - start:.0f} s on {args.jobs} jobs")
+    if counts["XFAIL"] or counts["XPASS"]:
+        print(f"{counts['XFAIL']} known failures, {counts['XPASS']} unexpected passes")
+    print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed")
+    return 1 if counts["FAIL"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
