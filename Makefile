@@ -54,6 +54,7 @@ SIM_DRIVER_verilator = $(HOST_PYTHON) dv/tests/verilator_driver.py --verilator $
 
 # Team tools: simulator, synthesis and the router
 include tools/tools.mk
+include tools/synth.mk
 
 LINT_DIR := build/lint/$(BUILD_NAME)
 TEST_DIR := build/test/$(BUILD_NAME)/$(SIM)
