@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second reading of the plan and the
-requirements added cases 13 to 16. Each row gives the failing case, its
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the architecture, and a second reading of both added
+cases 13 to 16. Each row gives the failing case, its
 severity, the fix or the reason for none, and the test or run that covers it.
 A covering test named here is in ``dv/tests/tests.txt`` unless the row says
 it is not written yet; its current result is in the README's known-issues
@@ -52,15 +52,17 @@ list when it fails.
      - Segmented SECDED with the syndrome right after the SRAM, chunked
        compares against every field in parallel with the field id selecting
        afterwards, precomputed child addresses, four-cycle bucket stages.
-     - ``make synth`` timing at the slow corner: not run yet.
+     - ``make synth`` at the slow corner, with the tree-level and bucket-stage
+       paths reported by group in :doc:`timing`.
    * - 5
      - The 32K-rule ACL-style table does not fit the default memories, and
        costs about 68 bytes per rule.
      - high
      - Constant level-depth table, a separate leaf SRAM, a fixed match type
        per field for compact slots, push-up in the builder.
-     - ``builder_fit`` (builder), loading a fitted table at the top level:
-       see the README for the figures reached.
+     - ``builder_fit`` (builder; the ACL-style table fits, the firewall-style
+       table does not yet, see :doc:`builder`), and ``random_lookup_seed41``
+       and ``builder_update``, which load builder tables at the top level.
    * - 6
      - The action read and the counter update start together, so an
        uncorrectable action word cannot move the hit to the fail-closed
@@ -83,15 +85,16 @@ list when it fails.
      - high
      - The engine keeps executed completions until their write responses
        arrive, rewrites them on restart and resumes after them.
-     - ``upd`` unit tests (case A of row 13). The read-and-clear part waits
-       for the counters.
+     - ``host_cpl_error``, ``host_case_commit_twice`` (top level) and
+       ``upd_case_a`` (unit). The read-and-clear part waits for the counters.
    * - 9
      - With keys in 119 of 120 cycles, a write after a ``COMMIT`` waits for
        the drain and then for a gap, up to about 195 cycles.
      - high
      - The forced share runs while a host operation waits on the interlock;
        the write-rate test programs ``UPD_SHARE`` and states it.
-     - Write-rate test: not written yet.
+     - ``host_write_rate``, which states the ``UPD_SHARE`` it programs and
+       prints the longest gap.
    * - 10
      - A counter read under gaps of one parity never gets a free cycle of the
        other copy.
@@ -120,7 +123,7 @@ list when it fails.
      - Completions of executed descriptors are kept (at most four, with
        readback data) until their write responses; on restart they are all
        rewritten and execution resumes after the last executed descriptor.
-     - ``upd`` unit tests, case A.
+     - ``host_case_commit_twice`` (top level), ``upd_case_a`` (unit).
    * - 14
      - A fetch error or bad descriptor at k with a ``COMMIT`` at k+1 already
        prefetched. Restarting at the next descriptor commits half a change,
@@ -129,7 +132,8 @@ list when it fails.
      - Every halt discards prefetched descriptors. ``CMD_CONS`` holds the
        failed index and the host writes it before ``RESUME``, so k can be
        retried or replaced and is fetched again.
-     - ``upd`` unit tests, case B.
+     - ``host_case_half_commit`` and ``host_fetch_error`` (top level),
+       ``upd_case_b`` (unit).
    * - 15
      - Overflow entries carry no ECC, so a flipped bit in a DENY entry lets a
        lower-priority PERMIT win with no error raised.
