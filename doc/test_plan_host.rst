@@ -16,6 +16,13 @@ code in ``STATUS.HALT_CODE``, ``INT_STATUS.HALT`` and ``o_irq`` with
 descriptor index (and the tree for descriptor errors), ``CMD_CONS``, and no
 completion of a later descriptor until ``CTRL.RESUME``.
 
+Every address is taken from the build parameters of ``cla_tb``, so the same
+tests run on every build. Trees are numbered modulo ``NUM_TREES`` or counted
+down from ``NUM_TREES - 1``. Level depths and ``BUCKETS`` come from the
+formulas in :doc:`interface` (``spec_level_depth`` and ``spec_buckets`` in
+the testbench package). With one tree, for example, every tree number in
+``host_opcodes`` becomes 0, and the last node word is index 230 of level 19.
+
 Tests
 -----
 
@@ -27,21 +34,26 @@ Test                            What it checks
                                 both, ``ROOT_WR`` in each generation, ``ACT_WR``,
                                 ``COMMIT`` (seen in ``GEN``) and ``NOP``. Each word is read
                                 back, and so are the words a write must leave alone (the
-                                base of a content-only write, the other generation).
-                                ``OVF_WR``, ``CTR_RD`` and ``TBL_RD`` of ``OVF`` and
-                                ``COUNTER`` complete with ``NOT_BUILT``, write no readback
-                                block and do not halt.
-``host_errors``                 43 refused descriptors on the twelve-rule table held in
-                                both generations: unknown opcodes, every ``RANGE`` case
-                                (tree, level, the index at each level's depth, leaf,
-                                stage, bucket, action, table code, ``NODE_WR`` and
-                                ``RULE_WR`` with neither flag, a misaligned readback
-                                address) and ``LIVE_GEN``, including a write tagged with
-                                the generation that a ``COMMIT`` earlier in the same
-                                doorbell batch made current. Each case reads a probe word
-                                before and after (the word that the address would hit with
-                                its high bits dropped, or the next level of a flat
-                                memory) and resumes at the next descriptor.
+                                base of a content-only write, the other generation). The
+                                node write with both flags goes to the last index of the
+                                last level, and the slot write to the last stage and the
+                                last bucket. ``OVF_WR``, ``CTR_RD`` and ``TBL_RD`` of
+                                ``OVF`` and ``COUNTER`` complete with ``NOT_BUILT``, write
+                                no readback block and do not halt.
+``host_errors``                 Refused descriptors (43 in the default build) on the
+                                twelve-rule table held in both generations: unknown
+                                opcodes, every ``RANGE`` case (tree, level, the index at
+                                each level's depth, leaf, stage, bucket, action, table
+                                code, ``NODE_WR`` and ``RULE_WR`` with neither flag, a
+                                misaligned readback address) and ``LIVE_GEN``, including a
+                                write tagged with the generation that a ``COMMIT`` earlier
+                                in the same doorbell batch made current. One unknown opcode
+                                names tree ``NUM_TREES`` (in builds of fewer than eight
+                                trees) and must still complete with ``OPCODE``, because
+                                that check comes first. Each case reads a probe word before
+                                and after (the word that the address would hit with its
+                                high bits dropped, or the next level of a flat memory) and
+                                resumes at the next descriptor.
 ``host_fetch_error``            SLVERR and then DECERR on the read of descriptor ``k``,
                                 with an ``ACT_WR`` and a ``COMMIT`` behind it. Nothing of
                                 ``k`` or later runs, ``CMD_CONS`` is ``k``, then the host
@@ -76,7 +88,8 @@ Test                            What it checks
                                 (``ACT_WR``, ``LEAF_WR`` and ``RULE_WR`` on tree 0, whose
                                 SRAMs the keys use) run with a ``COMMIT`` after every nine.
                                 The gap between the completion writes of two table writes
-                                must be at most 130 cycles. ``UPD_SHARE`` is 64.
+                                must be at most 130 cycles. The test programs
+                                ``UPD_SHARE = 32`` and prints it.
 ``host_reset_first_cycle``      A CSR write and then a read in the first cycle after reset,
                                 a read in the first cycle after another reset, and the
                                 rings set up with a doorbell long before the memory clear
@@ -91,8 +104,28 @@ upd_share``. ``+UPD_SHARE=<n>`` and ``+BLOCKS=<n>`` (nine writes and a
 Results
 -------
 
-In the default build (``ipv4``, 4 trees, 12 levels, 8 stages) all ten tests
-pass. The longest gap between landed writes was 101 cycles with
-``UPD_SHARE = 64``. With 96 it was 131 cycles, with 128 it was 139 and with
-256 it was 169, so 64 is the largest of the values tried that meets the
-130-cycle target.
+All twelve command-engine tests were run with the seeds of
+``dv/tests/tests.txt`` on three builds, and all pass:
+
+===========  =======  =========  ===========  =====================
+Build        Trees    Levels     Stages       ``host_errors`` cases
+===========  =======  =========  ===========  =====================
+``ipv4``     4        12         8            43
+``ipv4``     1        20         16           50
+``ipv6``     8        12         8            40
+===========  =======  =========  ===========  =====================
+
+The gap between landed writes depends on the build, because the drain after
+a ``COMMIT`` grows with the pipeline latency. The longest gaps between landed
+writes were:
+
+===========================  =====================  =====================
+Build                        ``UPD_SHARE = 32``     ``UPD_SHARE = 64``
+===========================  =====================  =====================
+``ipv4``, 4 trees, 12, 8     75                     99
+``ipv4``, 1 tree, 20, 16     115                    147
+``ipv6``, 8 trees, 12, 8     83                     99
+===========================  =====================  =====================
+
+With 64 the build of 20 levels (latency 92) misses the 130-cycle limit, so
+the test uses 32, which meets it on all three.

@@ -294,21 +294,47 @@ task automatic test_host_opcodes();
   bit [31:0] data;
   bit [1023:0] block;
   int earlier;
+  int tree_a;
+  int tree_b;
+  int tree_c;
+  int last_level;
+  int last_index;
+  int last_stage;
+  int last_bucket;
   zero = '0;
+
+  // Trees and the last word of each table in this build
+  tree_a = 1 % NUM_TREES;
+  tree_b = 2 % NUM_TREES;
+  tree_c = NUM_TREES - 1;
+  last_level = NODE_STAGES - 1;
+  last_index = spec_level_depth(NODE_STAGES, last_level) - 1;
+  last_stage = BUCKET_STAGES - 1;
+  last_bucket = BUCKETS - 1;
 
   start_up();
   csr_write(CSR_INT_STATUS, 32'h3f);
   host_gen_expect(1'b0, "after reset");
 
   // Writes, C = 0 so per-generation words go to generation 1
-  content = host_parse("NODE_WR tree=1 level=3 index=5 cut=DA:0x0a000001,DP:79,proto:6 child=I,L,L,E,E,L,I,L");
-  base = host_parse("NODE_WR tree=1 level=3 index=6 nbase=4:0x010 lbase=0x0100 gen=1");
-  both = host_parse("NODE_WR tree=2 level=5 index=7 cut=SA:0x80000000 child=L,I nbase=9:0x0ab lbase=0x1ffe gen=1");
-  leaf = host_parse("LEAF_WR tree=3 index=0x1fff bucket=0x5ff mask=0x00a5");
-  slot = host_parse("RULE_WR tree=1 stage=7 bucket=0x5ff id=77 prio=3 SA=10.1.2.0/23 DA=192.168.7.9/32 proto=17 SP=1000-2000 DP=53 flags=0x02/0x06 act=0x1abc");
-  vis = host_parse("RULE_WR tree=1 bucket=0x123 vis=0x5a gen=1");
-  slot_vis = host_parse("RULE_WR tree=2 stage=0 bucket=0x010 id=65535 prio=65534 DP=1-65535 act=1 vis=0x81 gen=1");
-  root = host_parse("ROOT_WR tree=3 root=7:0x1b3 gen=1");
+  content = host_parse($sformatf(
+      "NODE_WR tree=%0d level=3 index=5 cut=DA:0x0a000001,DP:79,proto:6 child=I,L,L,E,E,L,I,L",
+      tree_a));
+  base = host_parse($sformatf("NODE_WR tree=%0d level=3 index=6 nbase=4:0x010 lbase=0x0100 gen=1",
+                              tree_a));
+  both = host_parse($sformatf(
+      "NODE_WR tree=%0d level=%0d index=%0d cut=SA:0x80000000 child=L,I nbase=9:0x0ab lbase=0x1ffe gen=1",
+      tree_b, last_level, last_index));
+  leaf = host_parse($sformatf("LEAF_WR tree=%0d index=0x1fff bucket=%0d mask=0x00a5", tree_c,
+                              last_bucket));
+  slot = host_parse($sformatf(
+      "RULE_WR tree=%0d stage=%0d bucket=%0d id=77 prio=3 SA=10.1.2.0/23 DA=192.168.7.9/32 proto=17 SP=1000-2000 DP=53 flags=0x02/0x06 act=0x1abc",
+      tree_a, last_stage, last_bucket));
+  vis = host_parse($sformatf("RULE_WR tree=%0d bucket=0x123 vis=0x5a gen=1", tree_a));
+  slot_vis = host_parse($sformatf(
+      "RULE_WR tree=%0d stage=0 bucket=0x010 id=65535 prio=65534 DP=1-65535 act=1 vis=0x81 gen=1",
+      tree_b));
+  root = host_parse($sformatf("ROOT_WR tree=%0d root=7:0x1b3 gen=1", tree_c));
   action = host_parse("ACT_WR index=0x1fff rec=0x0123456789abcdef");
   ring_submit(host_parse("NOP"));
   ring_submit(content);
@@ -325,35 +351,39 @@ task automatic test_host_opcodes();
   csr_expect(CSR_STATUS, 32'h0000_ff06, 32'h0, "STATUS neither halted nor busy");
 
   // Readback of every table, and of the words each write must leave alone
-  host_expect_word(0, 1, 1'b0, 3, 5, host_expected(content, 0), "NODE content only");
-  host_expect_word(1, 1, 1'b1, 3, 5, zero, "BASE untouched by a content write");
-  host_expect_word(1, 1, 1'b1, 3, 6, host_expected(base, 1), "BASE only");
-  host_expect_word(0, 1, 1'b0, 3, 6, zero, "NODE untouched by a base write");
-  host_expect_word(1, 1, 1'b0, 3, 6, zero, "BASE of generation 0 untouched");
-  host_expect_word(0, 2, 1'b0, 5, 7, host_expected(both, 0), "NODE of a both write");
-  host_expect_word(1, 2, 1'b1, 5, 7, host_expected(both, 1), "BASE of a both write");
-  host_expect_word(2, 3, 1'b0, 0, 'h1fff, host_expected(leaf, 2), "LEAF");
-  host_expect_word(4, 1, 1'b0, 7, 'h5ff, host_expected(slot, 4), "SLOT only");
-  host_expect_word(5, 1, 1'b1, 7, 'h5ff, zero, "VIS untouched by a slot write");
-  host_expect_word(5, 1, 1'b1, 0, 'h123, host_expected(vis, 5), "VIS only");
-  host_expect_word(5, 1, 1'b0, 0, 'h123, zero, "VIS of generation 0 untouched");
+  host_expect_word(0, tree_a, 1'b0, 3, 5, host_expected(content, 0), "NODE content only");
+  host_expect_word(1, tree_a, 1'b1, 3, 5, zero, "BASE untouched by a content write");
+  host_expect_word(1, tree_a, 1'b1, 3, 6, host_expected(base, 1), "BASE only");
+  host_expect_word(0, tree_a, 1'b0, 3, 6, zero, "NODE untouched by a base write");
+  host_expect_word(1, tree_a, 1'b0, 3, 6, zero, "BASE of generation 0 untouched");
+  host_expect_word(0, tree_b, 1'b0, last_level, last_index, host_expected(both, 0),
+                   "NODE of a both write");
+  host_expect_word(1, tree_b, 1'b1, last_level, last_index, host_expected(both, 1),
+                   "BASE of a both write");
+  host_expect_word(2, tree_c, 1'b0, 0, 'h1fff, host_expected(leaf, 2), "LEAF");
+  host_expect_word(4, tree_a, 1'b0, last_stage, last_bucket, host_expected(slot, 4), "SLOT only");
+  host_expect_word(5, tree_a, 1'b1, last_stage, last_bucket, zero, "VIS untouched by a slot write");
+  host_expect_word(5, tree_a, 1'b1, 0, 'h123, host_expected(vis, 5), "VIS only");
+  host_expect_word(5, tree_a, 1'b0, 0, 'h123, zero, "VIS of generation 0 untouched");
   for (int s = 0; s < BUCKET_STAGES; s++)
-    host_expect_word(4, 1, 1'b0, s, 'h123, zero, $sformatf("SLOT stage %0d untouched by VIS", s));
-  host_expect_word(4, 2, 1'b0, 0, 'h010, host_expected(slot_vis, 4), "SLOT of a both write");
-  host_expect_word(5, 2, 1'b1, 0, 'h010, host_expected(slot_vis, 5), "VIS of a both write");
-  host_expect_word(3, 3, 1'b1, 0, 0, host_expected(root, 3), "ROOT generation 1");
-  host_expect_word(3, 3, 1'b0, 0, 0, zero, "ROOT generation 0 untouched");
+    host_expect_word(4, tree_a, 1'b0, s, 'h123, zero, $sformatf("SLOT stage %0d untouched by VIS",
+                                                                 s));
+  host_expect_word(4, tree_b, 1'b0, 0, 'h010, host_expected(slot_vis, 4), "SLOT of a both write");
+  host_expect_word(5, tree_b, 1'b1, 0, 'h010, host_expected(slot_vis, 5), "VIS of a both write");
+  host_expect_word(3, tree_c, 1'b1, 0, 0, host_expected(root, 3), "ROOT generation 1");
+  host_expect_word(3, tree_c, 1'b0, 0, 0, zero, "ROOT generation 0 untouched");
   host_expect_word(6, 0, 1'b0, 0, 'h1fff, host_expected(action, 6), "ACTION");
 
   // COMMIT, then generation 0 is the writable one
   ring_submit(host_parse("COMMIT"));
   ring_wait_idle();
   host_gen_expect(1'b1, "after COMMIT");
-  root0 = host_parse("ROOT_WR tree=3 root=leaf:0x0042 gen=0");
+  root0 = host_parse($sformatf("ROOT_WR tree=%0d root=leaf:0x0042 gen=0", tree_c));
   ring_submit(root0);
   ring_wait_idle();
-  host_expect_word(3, 3, 1'b0, 0, 0, host_expected(root0, 3), "ROOT generation 0 after COMMIT");
-  host_expect_word(3, 3, 1'b1, 0, 0, host_expected(root, 3), "ROOT generation 1 kept");
+  host_expect_word(3, tree_c, 1'b0, 0, 0, host_expected(root0, 3),
+                   "ROOT generation 0 after COMMIT");
+  host_expect_word(3, tree_c, 1'b1, 0, 0, host_expected(root, 3), "ROOT generation 1 kept");
 
   // Units not built: NOT_BUILT, no halt, no readback block
   u_mem.write_block(host_rdbk_addr, HOST_FILL, 64);
@@ -466,6 +496,8 @@ task automatic test_host_errors();
   bit [31:0] data;
   int count;
   bit c_now;
+  int opcode_tree;
+  int bucket_wrap;
 
   start_up();
   host_twelve_both(rules, descs);
@@ -477,17 +509,20 @@ task automatic test_host_errors();
   u_consumer.ready_pct = 80;
 
   // Unknown opcodes. The reader takes RAW fields only before opcode=, so it
-  // goes last.
+  // goes last. The second one names a missing tree where the build has one,
+  // because OPCODE must win over RANGE. Probes stay in the trees that exist.
+  opcode_tree = NUM_TREES < 8 ? NUM_TREES : 1;
   items.push_back(host_error("RAW tree=0 write_a=1 data_a=0x1 opcode=0x0a", STS_OPCODE, 0, 0));
-  items.push_back(host_error("RAW tree=1 write_a=1 write_b=1 data_a=0x1234 data_b=0x7 opcode=0x3f",
-                             STS_OPCODE, 1, 2, 1, 0, 0, 0));
-  items.push_back(host_error("RAW tree=2 opcode=0xff", STS_OPCODE, 2, 3, 2, 1));
+  items.push_back(host_error($sformatf(
+                  "RAW tree=%0d write_a=1 write_b=1 data_a=0x1234 data_b=0x7 opcode=0x3f",
+                  opcode_tree), STS_OPCODE, opcode_tree, 2, opcode_tree % NUM_TREES, 0, 0, 0));
+  items.push_back(host_error("RAW tree=2 opcode=0xff", STS_OPCODE, 2, 3, 2 % NUM_TREES, 1));
 
   // Tree
   if (NUM_TREES < 8) begin
     items.push_back(host_error($sformatf(
                     "NODE_WR tree=%0d level=0 index=0 cut=SA:5 child=E,E nbase=1:1 lbase=0x55 gen=1",
-                    NUM_TREES), STS_RANGE, NUM_TREES, 0, NUM_TREES % 4));
+                    NUM_TREES), STS_RANGE, NUM_TREES, 0, 0));
     items.push_back(host_error($sformatf("LEAF_WR tree=%0d index=0x10 bucket=5 mask=0x1",
                                          NUM_TREES), STS_RANGE, NUM_TREES, 2, 0, 0, 0, 'h10));
     items.push_back(host_error($sformatf("ROOT_WR tree=%0d root=none gen=1", NUM_TREES),
@@ -517,7 +552,10 @@ task automatic test_host_errors();
   items.push_back(host_error("NODE_WR tree=0 level=0 index=0xffff cut=SA:5 child=E,E", STS_RANGE, 0,
                              0, 0, 0, 0, 3));
 
-  // Leaf, stage, bucket and action
+  // Leaf, stage, bucket and action. bucket_wrap is the first bucket whose
+  // low bits alias bucket 0.
+  bucket_wrap = 1;
+  while (bucket_wrap < BUCKETS) bucket_wrap = 2 * bucket_wrap;
   items.push_back(host_error("LEAF_WR tree=0 index=0x2010 bucket=5 mask=0x1", STS_RANGE, 0, 2, 0, 0,
                              0, 'h10));
   items.push_back(host_error("LEAF_WR tree=0 index=0xffff bucket=5 mask=0x1", STS_RANGE, 0, 2, 0, 0,
@@ -529,9 +567,10 @@ task automatic test_host_errors();
                              4, 0, 0, BUCKET_STAGES - 1, 1));
   items.push_back(host_error($sformatf("RULE_WR tree=0 stage=0 bucket=%0d id=99 prio=0 act=7",
                                        BUCKETS), STS_RANGE, 0, 4, 0, 0, 0, 0));
-  items.push_back(host_error("RULE_WR tree=0 stage=0 bucket=2048 id=99 prio=0 act=7", STS_RANGE, 0,
-                             4, 0, 0, 0, 0));
-  items.push_back(host_error("RULE_WR tree=0 bucket=2048 vis=0 gen=1", STS_RANGE, 0, 5, 0, 1, 0, 0));
+  items.push_back(host_error($sformatf("RULE_WR tree=0 stage=0 bucket=%0d id=99 prio=0 act=7",
+                                       bucket_wrap), STS_RANGE, 0, 4, 0, 0, 0, 0));
+  items.push_back(host_error($sformatf("RULE_WR tree=0 bucket=%0d vis=0 gen=1", bucket_wrap),
+                             STS_RANGE, 0, 5, 0, 1, 0, 0));
   items.push_back(host_error("ACT_WR index=8199 rec=0x1111222233334444", STS_RANGE, 0, 6, 0, 0, 0,
                              7));
 
@@ -966,7 +1005,7 @@ task automatic test_host_write_rate();
   longint keys_start;
   longint stalls_start;
 
-  if (!$value$plusargs("UPD_SHARE=%d", share)) share = 64;
+  if (!$value$plusargs("UPD_SHARE=%d", share)) share = 32;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 200;
   start_up();
   host_twelve_both(rules, descs);
@@ -1002,10 +1041,10 @@ task automatic test_host_write_rate();
         0: ring_submit(host_parse($sformatf("ACT_WR index=%0d rec=0x%016h", 1000 + n % 3000,
                                             {$urandom, $urandom})));
         1: ring_submit(host_parse($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x1",
-                                            256 + n % 4000, 100 + n % 1000)));
+                                            256 + n % 4000, 100 + n % (BUCKETS - 100))));
         default:
         ring_submit(host_parse($sformatf("RULE_WR tree=0 stage=%0d bucket=%0d id=%0d prio=1 DP=7 act=7",
-                                         n % BUCKET_STAGES, 100 + n % 1000, 5000 + n)));
+                                         n % BUCKET_STAGES, 100 + n % (BUCKETS - 100), 5000 + n)));
       endcase
       if (i == 4) ring_doorbell();
     end
@@ -1056,14 +1095,15 @@ task automatic test_host_reset_first_cycle();
   host_first_read = -1;
   start = tb_env::cycle;
   u_csr.read(CSR_UPD_SHARE, data, resp);
-  check(resp == 0 && data[15:0] == 64, $sformatf("first-cycle UPD_SHARE read %h resp %0d", data,
+  check(resp == 0 && data[15:0] == 32, $sformatf("first-cycle UPD_SHARE read %h resp %0d", data,
                                                  resp));
   check(tb_env::cycle - start <= 8, $sformatf("first-cycle read took %0d cycles",
                                               tb_env::cycle - start));
 
   // Rings and a doorbell long before the memory clear ends
   ring_init();
-  leaf = host_parse("LEAF_WR tree=1 index=0x0777 bucket=0x0123 mask=0x00ff");
+  leaf = host_parse($sformatf("LEAF_WR tree=%0d index=0x0777 bucket=0x0123 mask=0x00ff",
+                              NUM_TREES - 1));
   ring_submit(leaf);
   ring_submit(host_parse("COMMIT"));
   ring_doorbell();
@@ -1078,8 +1118,9 @@ task automatic test_host_reset_first_cycle();
         host_first_read - reset_release_cycle));
   csr_expect(CSR_STATUS, 32'h1, 32'h1, "CLEAR_DONE after the ring ran");
   host_gen_expect(1'b1, "COMMIT after the clear");
-  host_expect_word(2, 1, 0, 0, 'h777, host_expected(leaf, 2), "leaf written after the clear");
-  host_expect_word(2, 1, 0, 0, 'h776, '0, "cleared leaf next to it");
+  host_expect_word(2, NUM_TREES - 1, 0, 0, 'h777, host_expected(leaf, 2),
+                   "leaf written after the clear");
+  host_expect_word(2, NUM_TREES - 1, 0, 0, 'h776, '0, "cleared leaf next to it");
 endtask
 
 function automatic bit host_own_test(string name);
