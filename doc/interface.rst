@@ -398,8 +398,12 @@ without a key, and cycles in which the key at that SRAM does not use it (a
 no-op level, a masked bucket stage). While a host operation waits (in the
 engine, on the interlock or at a table), the block also lowers
 ``o_key_tready`` for one cycle in every ``UPD_SHARE`` cycles (``UPD_SHARE =
-0`` never forces a slot). With keys in 119 of every 120 cycles and
-``UPD_SHARE = 64`` at least one table write lands every 130 cycles.
+0`` never forces a slot). After a ``COMMIT`` the next write waits for the
+old generation to drain (about ``LATENCY`` cycles) and then for a free cycle,
+so the longest gap between landed writes is about ``LATENCY + UPD_SHARE``.
+With keys in 119 of every 120 cycles and ``UPD_SHARE = 32`` (the reset
+value) at least one table write lands every 130 cycles in every shipped
+build.
 
 Command ring
 ------------
@@ -600,7 +604,7 @@ Offset   Name                 Type  Reset                   Fields
 0x040    ``CPL_PROD``         RW    0                       ``[15:0]``; writable while RING_EN is
                                                             clear
 0x044    ``CPL_CONS``         RW    0                       ``[15:0]``
-0x048    ``UPD_SHARE``        RW    64                      ``[15:0]``
+0x048    ``UPD_SHARE``        RW    32                      ``[15:0]``
 0x04C    ``DEFAULT_ACTION``   RW    0                       ``[12:0]`` action index of a miss
 0x050    ``FAIL_ACTION_LO``   RW    0                       Fail-closed action record ``[31:0]``
 0x054    ``FAIL_ACTION_HI``   RW    0                       Fail-closed action record ``[63:32]``

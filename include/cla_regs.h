@@ -47,7 +47,7 @@
 #define CLA_PROFILE(p, f)    (0x400u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(f))
 
 #define CLA_ID_VALUE         0x434C4131u
-#define CLA_UPD_SHARE_RESET  64u
+#define CLA_UPD_SHARE_RESET  32u
 #define CLA_NUM_PROFILES     8u
 #define CLA_PROFILE_FIELDS   8u
 

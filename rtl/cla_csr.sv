@@ -136,7 +136,7 @@ module cla_csr
   localparam logic [31:0] BUILD2 = {
     16'(result_fifo_depth(NODE_STAGES, BUCKET_STAGES)), 16'(buckets(NUM_TREES, BUCKET_STAGES))
   };
-  localparam logic [15:0] UPD_SHARE_RESET = 16'd64;
+  localparam logic [15:0] UPD_SHARE_RESET = 16'd32;
 
   // Interrupt bits
   localparam int unsigned INTS = 6;
