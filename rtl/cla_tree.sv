@@ -171,64 +171,109 @@ module cla_tree
     end
   end
 
-  // Root registers, written at once
+  // Root registers, written at once. The first walk of each root is decoded
+  // as it is written, so T0 only selects it.
   root_t [1:0] root_r;
+  walk_t [1:0] root_walk_r;
+
+  function automatic walk_t start_walk(input root_t root);
+    walk_t walk;
+    walk = '0;
+    if (!root.valid) begin
+      walk.kind = WALK_MISS;
+    end else if (root.is_leaf) begin
+      walk.kind  = WALK_LEAF;
+      walk.index = root.index;
+    end else if (root.level >= LEVEL_W'(NODE_STAGES) || root.index >= level_size(
+            NODE_STAGES, root.level
+        )) begin
+      walk.kind = WALK_ERROR;
+      walk.malformed = 1'b1;
+    end else begin
+      walk.kind      = WALK_NODE;
+      walk.level     = root.level;
+      walk.index     = root.index;
+      walk.read_here = root.level == '0;
+    end
+    return walk;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      root_r <= '0;
+      root_r      <= '0;
+      root_walk_r <= {2{start_walk('0)}};
     end else if (acc_state_r == ACC_APPLY && acc_table_r == TBL_ROOT && acc_write_b_r) begin
-      root_r[acc_gen_r] <= root_t'(acc_data_b_r[ROOT_W-1:0]);
+      root_r[acc_gen_r]      <= root_t'(acc_data_b_r[ROOT_W-1:0]);
+      root_walk_r[acc_gen_r] <= start_walk(root_t'(acc_data_b_r[ROOT_W-1:0]));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Root select in T0
   // ---------------------------------------------------------------------------
-  root_t root;
   walk_t walk_0;
-
-  assign root = root_r[i_gen];
 
   always_comb begin
     walk_0 = '0;
+    walk_0.kind = WALK_MISS;
+    if (i_valid) walk_0 = root_walk_r[i_gen];
     walk_0.valid = i_valid;
-    walk_0.gen = i_gen;
-    if (!i_valid || !root.valid) begin
-      walk_0.kind = WALK_MISS;
-    end else if (root.is_leaf) begin
-      walk_0.kind  = WALK_LEAF;
-      walk_0.index = root.index;
-    end else if (root.level >= LEVEL_W'(NODE_STAGES) || root.index >= level_size(
-            NODE_STAGES, root.level
-        )) begin
-      walk_0.kind = WALK_ERROR;
-      walk_0.malformed = 1'b1;
-    end else begin
-      walk_0.kind  = WALK_NODE;
-      walk_0.level = root.level;
-      walk_0.index = root.index;
-    end
+    walk_0.gen   = i_gen;
   end
 
   // ---------------------------------------------------------------------------
   // Node levels
   // ---------------------------------------------------------------------------
+  // The per-level returns are padded to a power of two, so the access
+  // select never reads past the array.
+  localparam int unsigned LEVEL_SEL_W = NODE_STAGES > 1 ? $clog2(NODE_STAGES) : 1;
+  localparam int unsigned LEVEL_SLOTS = 1 << LEVEL_SEL_W;
+
   walk_t [  NODE_STAGES:0]                         walk_link;
-  logic  [NODE_STAGES-1:0]                         level_applied;
-  logic  [NODE_STAGES-1:0][NODE_W-1:0]             level_node_data;
-  logic  [NODE_STAGES-1:0]                         level_node_corrected;
-  logic  [NODE_STAGES-1:0]                         level_node_uncorrectable;
-  logic  [NODE_STAGES-1:0][       1:0][BASE_W-1:0] level_base_data;
-  logic  [NODE_STAGES-1:0][       1:0]             level_base_corrected;
-  logic  [NODE_STAGES-1:0][       1:0]             level_base_uncorrectable;
+  logic  [LEVEL_SLOTS-1:0]                         level_applied;
+  logic  [LEVEL_SLOTS-1:0][NODE_W-1:0]             level_node_data;
+  logic  [LEVEL_SLOTS-1:0]                         level_node_corrected;
+  logic  [LEVEL_SLOTS-1:0]                         level_node_uncorrectable;
+  logic  [LEVEL_SLOTS-1:0][       1:0][BASE_W-1:0] level_base_data;
+  logic  [LEVEL_SLOTS-1:0][       1:0]             level_base_corrected;
+  logic  [LEVEL_SLOTS-1:0][       1:0]             level_base_uncorrectable;
+
+  for (genvar l = NODE_STAGES; l < LEVEL_SLOTS; l++) begin : g_level_pad
+    assign level_applied[l]            = 1'b0;
+    assign level_node_data[l]          = '0;
+    assign level_node_corrected[l]     = 1'b0;
+    assign level_node_uncorrectable[l] = 1'b0;
+    assign level_base_data[l]          = '0;
+    assign level_base_corrected[l]     = '0;
+    assign level_base_uncorrectable[l] = '0;
+  end
 
   assign walk_link[0] = walk_0;
+
+  // Level access strobes, decoded in the encode cycle. The small levels keep
+  // their words in flops, where these strobes fan out to every bit.
+  logic [NODE_STAGES-1:0] level_target_r;
+  logic                   level_node_write_r;
+  logic                   level_node_read_r;
+  logic                   level_base_write_r;
+  logic                   level_base_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (acc_state_r == ACC_ENCODE) begin
+      for (int l = 0; l < NODE_STAGES; l++) begin
+        level_target_r[l] <= acc_is_level && acc_stage_r == LEVEL_W'(l);
+      end
+      level_node_write_r <= acc_table_r == TBL_NODE && acc_write_a_r;
+      level_node_read_r  <= acc_table_r == TBL_NODE && acc_read_r;
+      level_base_write_r <= acc_table_r == TBL_NODE && acc_write_b_r;
+      level_base_read_r  <= acc_table_r == TBL_BASE && acc_read_r;
+    end
+  end
 
   for (genvar l = 0; l < NODE_STAGES; l++) begin : g_level
     logic acc_valid;
 
-    assign acc_valid = acc_state_r == ACC_APPLY && acc_is_level && acc_stage_r == LEVEL_W'(l);
+    assign acc_valid = acc_state_r == ACC_APPLY && level_target_r[l];
 
     cla_tree_level #(
         .NODE_STAGES(NODE_STAGES),
@@ -242,10 +287,10 @@ module cla_tree
         .i_clear             (clearing_r),
         .i_clear_addr        (clear_addr_r),
         .i_acc_valid         (acc_valid),
-        .i_acc_node_write    (acc_table_r == TBL_NODE && acc_write_a_r),
-        .i_acc_node_read     (acc_table_r == TBL_NODE && acc_read_r),
-        .i_acc_base_write    (acc_table_r == TBL_NODE && acc_write_b_r),
-        .i_acc_base_read     (acc_table_r == TBL_BASE && acc_read_r),
+        .i_acc_node_write    (level_node_write_r),
+        .i_acc_node_read     (level_node_read_r),
+        .i_acc_base_write    (level_base_write_r),
+        .i_acc_base_read     (level_base_read_r),
         .i_acc_gen           (acc_gen_r),
         .i_acc_index         (acc_index_r[NODE_IDX_W-1:0]),
         .i_acc_node_word     (acc_node_word_r),
@@ -294,8 +339,6 @@ module cla_tree
   // ---------------------------------------------------------------------------
   // Apply and return
   // ---------------------------------------------------------------------------
-  localparam int unsigned LEVEL_SEL_W = NODE_STAGES > 1 ? $clog2(NODE_STAGES) : 1;
-
   logic                   level_hit;
   logic [LEVEL_SEL_W-1:0] level_sel;
 

@@ -180,9 +180,10 @@ module cla_tree_leaf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_walk.valid |-> i_walk.kind != WALK_NODE);
 
-  // Only node walks carry a level
+  // Only node walks carry a level or a read
   a_no_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk.valid |-> i_walk.level == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk.valid |-> i_walk.level == '0 && !i_walk.read_here);
 
   a_no_clear_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

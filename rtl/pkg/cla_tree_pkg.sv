@@ -11,12 +11,17 @@ package cla_tree_pkg;
 
   // A node walk names its next internal node by level and index, a leaf walk
   // its leaf by index. Missed and failed lookups pass the rest as no-ops.
+  //
+  // read_here is set when the walk reads its node at the level it enters. It
+  // repeats what valid, kind and level say, but it is decoded a level ahead,
+  // because the child select leaves the next level no time to compare.
   typedef struct packed {
     logic                  valid;
     logic                  gen;
     walk_e                 kind;
     logic                  malformed;
     logic                  corrected;
+    logic                  read_here;
     logic [LEVEL_W-1:0]    level;
     logic [LEAF_IDX_W-1:0] index;
   } walk_t;
