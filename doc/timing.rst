@@ -84,10 +84,10 @@ listing its new cycle 2 registers.
 =========================================  ========  ==================================================
 Group                                      Slack     Worst path
 =========================================  ========  ==================================================
-Tree level, cycle 1 (read, syndrome)       +100.8 ps macro row select to ``node_syndrome_r``
-Tree level, cycle 2 (correct, count, add)  -8.7 ps   ``node_syndrome_r`` to ``child_over_r``
-Tree level, cycle 3 (child select)         -146.7 ps ``gt_r`` to the flop words of level 1's base RAM
-Tree leaf                                  +218.7 ps leaf RAM row select to ``leaf_syndrome_r``
+Tree level, cycle 1 (read, syndrome)       +128.1 ps macro row select to ``node_syndrome_r``
+Tree level, cycle 2 (correct, count, add)  -30.0 ps  ``node_syndrome_r`` to ``child_over_r``
+Tree level, cycle 3 (child select)         -77.3 ps  ``gt_r`` to the flop words of level 1's base RAM
+Tree leaf                                  +216.2 ps leaf RAM row select to ``leaf_syndrome_r``
 Bucket stage, cycle 1 (read, syndrome)     +63.5 ps  macro row select to ``syndrome_r``
 Bucket stage, cycle 2 (correct, compare)   +371.9 ps ``syndrome_r`` to the range compare registers
 Bucket stage, cycle 3 (match, merge)       +75.1 ps  ``best_r`` of stage 3 to ``best_r`` of stage 4
@@ -112,25 +112,27 @@ Tree level, cycle 2, ``node_syndrome_r`` to ``child_over_r``
   own. The range flags compare the base against the constant depth of each
   level less the count, so no add comes first, and the count picks its flag
   and adds the low three index bits. The endpoint compares are written as a
-  tree of halves, because synthesis had built them as a ripple chain. The
-  path left is the syndrome decode (fan-out of 31 and 15), the corrected
-  child types, the count (fan-out of 9) and the flag select, about 9 ps over
-  with the fan-outs unbuffered.
+  tree of halves, because synthesis had built them as a ripple chain, and
+  each cut's compares are narrowed to its field in the same cycle. The path
+  left is the syndrome decode (fan-out of 29 and 15), the corrected child
+  types, the count (fan-out of 7) and the flag select, 30 ps over with the
+  fan-outs unbuffered.
 
 Tree level, cycle 3, ``gt_r`` to the flop words of level 1's base RAM
-  Cycle 3 finishes the kind of every child number from registers while the
-  chunks combine, so the cut bits select only the kind, the read flag and the
-  low index bits. The read flag (``read_here`` of the walk) tells the next
-  level that the lookup reads there, decoded a level ahead, and the next
-  level's ports take it in their last gates. The paths into the next level's
-  macros and row registers now pass. Level 1's base RAM is small enough to be
-  built of flops, and there the read flag and the lookup index still reach
-  the write enable of every word, through the one address of the RAM
-  wrapper, with fan-outs of 81, 33 and 42 that the ideal timing leaves
-  unbuffered. No write ever uses the lookup's address, so a write address of
-  its own in the flop form of the wrapper would take the lookup off this
-  path. The layout estimate of the same run met the clock with 6 ps to spare,
-  its worst path in cycle 1 of a level.
+  With one chunk per field a cut bit is now a register. Cycle 3 finishes the
+  kind of every child number from registers while the chunks combine, so the
+  cut bits select only the kind, the read flag and the low index bits. The
+  read flag (``read_here`` of the walk) tells the next level that the lookup
+  reads there, decoded a level ahead, and the next level's ports take it in
+  their last gates. The paths into the next level's macros and row registers
+  pass. Level 1's base RAM is small enough to be built of flops, and there
+  the read flag and the lookup index still reach the write enable of every
+  word, through the one address of the RAM wrapper, with fan-outs of 75, 38
+  and 37 that the ideal timing leaves unbuffered. No write ever uses the
+  lookup's address, so a write address of its own in the flop form of the
+  wrapper would take the lookup off this path. The layout estimate of the
+  same run met the clock with 15 ps to spare, its worst path in cycle 1 of a
+  level.
 
 Closed paths
 ------------

@@ -10,15 +10,21 @@ set tree_cycle1_ends {
   g_tree*.u_tree.g_level*.u_level.base_word_r*
 }
 set tree_cycle2_ends {
-  g_tree*.u_tree.g_level*.u_level.child_index_r*
-  g_tree*.u_tree.g_level*.u_level.child_bad_r*
-  g_tree*.u_tree.g_level*.u_level.next_level_r*
-  g_tree*.u_tree.g_level*.u_level.node_error_r*
-  g_tree*.u_tree.g_level*.u_level.node_ecc_r*
   g_tree*.u_tree.g_level*.u_level.walk_3_r*
+  g_tree*.u_tree.g_level*.u_level.node_fail_r*
+  g_tree*.u_tree.g_level*.u_level.node_ecc_r*
   g_tree*.u_tree.g_level*.u_level.child_type_r*
+  g_tree*.u_tree.g_level*.u_level.child_over_r*
+  g_tree*.u_tree.g_level*.u_level.child_low_r*
+  g_tree*.u_tree.g_level*.u_level.child_carry_r*
+  g_tree*.u_tree.g_level*.u_level.node_high_r*
+  g_tree*.u_tree.g_level*.u_level.node_high_up_r*
+  g_tree*.u_tree.g_level*.u_level.leaf_high_r*
+  g_tree*.u_tree.g_level*.u_level.leaf_high_up_r*
+  g_tree*.u_tree.g_level*.u_level.next_bad_r*
+  g_tree*.u_tree.g_level*.u_level.next_following_r*
+  g_tree*.u_tree.g_level*.u_level.next_level_r*
   g_tree*.u_tree.g_level*.u_level.g_cut*
-  g_tree*.u_tree.g_level*.u_level.g_high.*
 }
 set tree_cycle3_starts $tree_cycle2_ends
 
