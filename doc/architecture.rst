@@ -1,0 +1,183 @@
+Coloane-ACL architecture
+========================
+
+Coloane-ACL classifies one key per clock against up to 32K rules and returns,
+at a fixed latency, the best matching rule and its action record. The rules
+live in single-port SRAMs along a pipeline of decision trees and merged rule
+buckets built by recursive endpoint cutting ("Fast Packet Classification
+using Recursive Endpoint-Cutting and Bucket Compression on FPGA", sections 3
+and 4), with the no-op levels and parallel pipelines of "Set Pruning Segment
+Trees for Packet Classification" (sections III and V). Host software changes
+the tables through a command ring while traffic runs, and two generations of
+the per-generation fields let a change be written in the background and
+switched on by one ``COMMIT``.
+
+This page explains the design to a new colleague. The port-level behaviour is
+in :doc:`interface`, the SECDED code in :doc:`ecc`, and the review findings in
+:doc:`design_review`.
+
+Block diagram
+-------------
+
+::
+
+   parser AXI4-Stream                                          result stream
+     |                                                              ^
+   cla_key --> cla_gen --+--> cla_tree[0] ---> cla_bkt[0] ---+--> cla_res
+                         |    ...               ...          |     (actions,
+                         +--> cla_tree[N-1] -> cla_bkt[N-1] -+      FIFO)
+     key pipe (one delay line, tapped by every level and stage) -->
+   host AXI4 <--> cla_upd --ops--> cla_gen --access bus--> every table unit
+   host AXI4-Lite <--> cla_csr (profiles, counts, error log, interrupts)
+
+There is one clock and one synchronous reset. Nothing in the lookup path
+stalls: a key enters only when ``cla_gen`` holds a credit for its result, so
+the result FIFO cannot overflow, and every accepted key leaves after the same
+number of cycles when the FIFO is empty.
+
+Lookup pipeline
+---------------
+
+Counting from the cycle a key is accepted at the port:
+
+=====================================================  ===========  =================
+Step                                                   Default      20 levels,
+                                                       build        16 stages
+=====================================================  ===========  =================
+Input register, profile, field extract (``cla_key``)   3            3
+Generation stamp (``cla_gen``)                         1            1
+Root select (``cla_tree``)                             1            1
+Node levels, three cycles each                         36           60
+Leaf read and correction                               2            2
+Bucket stages, one cycle apart, four cycles each       11           19
+Resolve across trees (``cla_res``)                     2            2
+Action read and correction                             2            2
+Result FIFO and output register                        2            2
+Total (``LATENCY = 3 * NODE_STAGES + BUCKET_STAGES     60           92
++ 16``), against the limits of 80 and 125
+=====================================================  ===========  =================
+
+The plan counted 63 cycles for the default build. Its three counter cycles
+are not in this release, because the counters are not built yet, and the
+root select has its own cycle here so that level 0 reads its SRAM straight
+from a register.
+
+Timing rules
+~~~~~~~~~~~~
+
+At the slow corner a cycle holds about one 32-bit add, so no cycle holds
+SECDED correction and a wide compare in series. Table words are protected in
+segments of at most 64 data bits, each with its own check bits, so the
+syndrome is a shallow XOR tree that sits right after the SRAM output in the
+read cycle. The next cycle corrects and compares in chunks of at most 32 bits
+against every field of the layout in parallel, and keeps the field that each
+cut uses. Everything the child select needs is prepared for all eight child
+numbers, so the cut bits in the third cycle only select. Wide compares and
+counts are written as trees, because synthesis builds a plain ``>`` or ``+``
+of many bits as a ripple chain.
+
+Tree level
+~~~~~~~~~~
+
+Cycle 1 reads the level's content SRAM and the child-base SRAM of the key's
+generation and starts the syndromes. Cycle 2 corrects both words, compares in
+chunks and keeps each cut's field, and for every child number counts the
+children of its type ahead of it. The same cycle compares the base index
+against the depth of the child level less each possible count, so the range
+checks of the malformed-table list need no add first. Cycle 3 combines the
+chunks into up to three cut bits, and the child number picks a walk that is
+already finished: its kind, its index and whether the next level reads it. A
+lookup carries the level and index of its next internal node, or the index of
+its leaf, and a flag decoded one level ahead that says whether it reads at the
+level it enters, so a level's SRAM select comes straight from a register. A level whose number differs passes
+the lookup through untouched, and so does every level once the lookup holds a
+leaf, a miss or an error. Its SRAMs are then free for host operations in that
+cycle. After the last level the tree reads its leaf SRAM.
+
+Internal nodes and leaves are stored apart, as in the endpoint-cutting paper
+(section 4.2). A node's internal children sit contiguously at its internal
+base and its leaf children at its leaf base, in child-number order, so a
+child's address is the base plus the number of same-type children before it.
+Internal children may sit any number of levels down, which lets the table
+builder spread nodes over the levels (the memory-balancing use of no-op
+stages in the segment-tree paper, section III). The per-level depths come from
+a constant table in the package: 4, 32 and 128 words for levels 0 to 2, and
+the rest of the 4,096 words spread evenly.
+
+Bucket stage
+~~~~~~~~~~~~
+
+Stage ``j`` reads slot ``j`` of the leaf's merged bucket one cycle after stage
+``j - 1``, so the running best passes from stage to stage by register. The
+stage takes four cycles: read and syndrome, correction and chunk compares,
+field match, and merge with the incoming best. Visibility is kept apart from
+the slots in two SRAMs per tree, one per generation, read with stage 0.
+
+Resolve and result
+~~~~~~~~~~~~~~~~~~
+
+``cla_res`` takes the lowest ``{priority, rule id}`` over the trees in two
+cycles, reads the action record, turns an error into the fail-closed result
+and pushes the result into the FIFO. The FIFO depth is the next power of two
+at or above the latency plus the credit loop plus one (64 for the default
+build), and an assertion checks that relation for every build.
+
+Generations and table access
+----------------------------
+
+Each generation ``g`` has storage of its own: the root registers of ``g``,
+child-base SRAM ``g`` of every level and visibility SRAM ``g`` of every tree.
+The SRAMs have no write mask, so a write of one generation physically cannot
+touch the other's fields. Node content, leaves, slots and action records are
+shared, and host software writes new shared content only where no generation
+with keys in flight can reach it.
+
+``cla_gen`` stamps every key with the current generation ``C`` and counts
+``LIVE[g]`` until the result of each ``g`` key leaves the output port, so
+results held by backpressure still count. Every table write waits until the
+other generation ``N`` has no key in flight. ``COMMIT`` waits until every
+earlier operation has been applied and then flips ``C`` between two key
+slots. The generation protocol was model-checked before the RTL was written
+(:doc:`gen_model`).
+
+Every table unit (each tree, each bucket unit, the action table in
+``cla_res``) has one access register. ``cla_gen`` issues one operation at a
+time, in ring order, to the unit that owns the table, and the unit applies it
+in the first cycle in which the SRAMs it touches have no lookup, then reports
+done with read data. Free
+cycles come from gaps in the key stream and from no-op levels and masked
+stages. While a host operation waits, ``cla_gen`` also takes one key slot in
+every ``UPD_SHARE`` by holding the key port's ready low.
+
+The command engine checks each descriptor before it hands it over, including
+the generation tag against the generation that will be current when the
+operation runs (the current one, flipped once for every ``COMMIT`` handed
+over and not yet done).
+
+Departures from the plan
+------------------------
+
+* The engine keeps up to four executed completions until their write
+  responses arrive, and a halt discards every prefetched descriptor. The
+  plan's "resume after that descriptor" ran a ``COMMIT`` twice when a later
+  descriptor had already executed, and restarting "at the next descriptor"
+  skipped a failed write (:doc:`design_review`, rows 13 and 14).
+* Overflow entries will carry SECDED check bits (row 15), and a counter
+  scrub waiting for the other parity will hold the key port for one cycle
+  after a natural gap (row 16). Neither unit is built yet.
+* ``cla_gen`` keeps one table operation outstanding at a time instead of one
+  per unit. Ring order across units then holds without a reorder buffer for
+  completions, and a ``COMMIT`` only has to wait for that one operation. The
+  write-rate target is met this way (:doc:`test_plan_host`).
+* Root select has a cycle of its own (see the pipeline table). The first walk
+  of each root is decoded when the root register is written, so that cycle
+  only selects.
+* The register block answers a request one cycle after it accepts it, and the
+  engine computes ring addresses ahead of use; both were needed for timing
+  (:doc:`timing`).
+
+Not built yet
+-------------
+
+The overflow bank, the counters and the scrubber are not in this release; the
+README's known-issues list names them.
