@@ -59,46 +59,43 @@ The summary gives two worst setup slacks, and they measure different things.
 Results
 -------
 
-One run of ``make synth`` on the current RTL gave these figures.
+The figures below are from one run of ``make synth`` on the RTL of this
+release.
 
 =========================================  ====================
 Figure                                     Value
 =========================================  ====================
-Cells                                      389,687
-Registers                                  69,844
-Area                                       915,791 um\ :sup:`2`
-Worst setup slack, layout estimate         -224 ps
-Worst setup slack, ideal clock             -534.5 ps
-Total negative slack, ideal clock          -913,325 ps
-Failing endpoints, ideal clock             5,251
+Cells                                      368,699
+Registers                                  67,801
+Area                                       912,737 um\ :sup:`2`
+Worst setup slack, layout estimate         +13 ps
+Worst setup slack, ideal clock             -105.8 ps
+Total negative slack, ideal clock          -1,354.6 ps
+Failing endpoints, ideal clock             42
 =========================================  ====================
 
-The clock is missed, so the run fails. The worst slack of each register group,
-with ideal clocks, follows. The rows of the register block, the bucket unit and
-the two engine address groups come from a later run of ``make synth`` on the
-RTL with their fixes (described below), in which each of these groups met the
-clock. The four tree rows come from another run of ``make synth`` on the
-restructured tree level (also described below), with the register groups
-listing its new cycle 2 registers.
+The layout estimate meets the clock, so ``make synth`` passes. With ideal
+clocks and no buffer repair, 42 endpoints of the tree levels still miss it.
+The worst slack of each register group, with ideal clocks:
 
 =========================================  ========  ==================================================
 Group                                      Slack     Worst path
 =========================================  ========  ==================================================
-Tree level, cycle 1 (read, syndrome)       +128.1 ps macro row select to ``node_syndrome_r``
-Tree level, cycle 2 (correct, count, add)  -30.0 ps  ``node_syndrome_r`` to ``child_over_r``
-Tree level, cycle 3 (child select)         -77.3 ps  ``gt_r`` to the flop words of level 1's base RAM
-Tree leaf                                  +216.2 ps leaf RAM row select to ``leaf_syndrome_r``
-Bucket stage, cycle 1 (read, syndrome)     +63.5 ps  macro row select to ``syndrome_r``
-Bucket stage, cycle 2 (correct, compare)   +371.9 ps ``syndrome_r`` to the range compare registers
-Bucket stage, cycle 3 (match, merge)       +75.1 ps  ``best_r`` of stage 3 to ``best_r`` of stage 4
-Bucket unit, other (clear)                 +104.5 ps macro row select to ``syndrome_r``
-Command engine, fetch address add          +131.3 ps ``fetch_index_r`` to ``ar_addr_r``
-Command engine, completion address adds    +236.7 ps ``write_r`` to ``aw_addr_r``
-Command engine, any                        +55.0 ps  ``slot_r`` to ``entry_cpl_addr_r``
-Key extractor                              +394.9 ps ``i_key_tuser`` to ``in_offset_r``
-Generation unit                            +244.9 ps ``gen_r`` to the key queue
-Resolver                                   +70.4 ps  ``i_res_tready`` to the result FIFO count
-Register block                             +10.8 ps  ``uncorr_count_r`` to itself
+Tree level, cycle 1 (read, syndrome)       +44.8 ps  macro row select to ``node_syndrome_r``
+Tree level, cycle 2 (correct, count, add)  -105.8 ps ``node_syndrome_r`` to ``child_over_r`` (level 0)
+Tree level, cycle 3 (child select)         -22.5 ps  ``gt_r`` to the flop words of level 1's base RAM
+Tree leaf                                  +58.0 ps  leaf RAM row select to ``leaf_syndrome_r``
+Bucket stage, cycle 1 (read, syndrome)     +17.3 ps  macro row select to ``syndrome_r``
+Bucket stage, cycle 2 (correct, compare)   +323.9 ps ``syndrome_r`` to the range compare registers
+Bucket stage, cycle 3 (match, merge)       +61.7 ps  ``best_r`` of one stage to ``best_r`` of the next
+Bucket unit, other                         +17.3 ps  macro row select to ``syndrome_r``
+Command engine, fetch address add          +226.6 ps ``fetch_index_r`` to ``ar_addr_r``
+Command engine, completion address adds    +623.1 ps ``write_r`` to ``aw_addr_r``
+Command engine, any                        +110.7 ps ``slot_r`` to ``entry_cpl_addr_r``
+Key extractor                              +618.9 ps ``in_offset_r`` to ``window_r``
+Generation unit                            +611.4 ps ``i_res_tready`` to ``ready_r``
+Resolver                                   +151.9 ps action RAM row select to ``fix_syndrome_r``
+Register block                             +32.6 ps  ``uncorr_count_r`` to itself
 =========================================  ========  ==================================================
 
 Failing paths
@@ -115,8 +112,8 @@ Tree level, cycle 2, ``node_syndrome_r`` to ``child_over_r``
   tree of halves, because synthesis had built them as a ripple chain, and
   each cut's compares are narrowed to its field in the same cycle. The path
   left is the syndrome decode (fan-out of 29 and 15), the corrected child
-  types, the count (fan-out of 7) and the flag select, 30 ps over with the
-  fan-outs unbuffered.
+  types, the count (fan-out of 7) and the flag select, 105.8 ps over at level
+  0 with the fan-outs unbuffered.
 
 Tree level, cycle 3, ``gt_r`` to the flop words of level 1's base RAM
   With one chunk per field a cut bit is now a register. Cycle 3 finishes the
@@ -130,14 +127,14 @@ Tree level, cycle 3, ``gt_r`` to the flop words of level 1's base RAM
   word, through the one address of the RAM wrapper, with fan-outs of 75, 38
   and 37 that the ideal timing leaves unbuffered. No write ever uses the
   lookup's address, so a write address of its own in the flop form of the
-  wrapper would take the lookup off this path. The layout estimate of the
-  same run met the clock with 15 ps to spare, its worst path in cycle 1 of a
-  level.
+  wrapper would take the lookup off this path.
 
 Closed paths
 ------------
 
-These paths failed in the first run and were closed in the RTL.
+These paths failed in the first run of ``make synth`` (register block -534.5 ps,
+bucket clear -434.2 ps, engine address adds -193.1 ps, tree level cycle 2
+-269.5 ps) and were closed or reduced in the RTL.
 
 Register block
   The AXI4-Lite slave registers an accepted request and carries it out in
