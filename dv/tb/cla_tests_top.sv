@@ -168,7 +168,7 @@ task automatic test_csr_first_cycle();
         CSR_ECC_INJECT
     };
     masks = '{'1, 32'h0000_ff03, 32'hffff, '1, '1, '1, '1, '1, '1, '1, '1};
-    values = '{0, 0, 64, 0, 0, 0, 0, 0, 0, 0, 0};
+    values = '{0, 0, 32, 0, 0, 0, 0, 0, 0, 0, 0};
     for (int p = 0; p < NUM_PROFILE_REGS; p++)
     for (int f = 0; f < NUM_FIELDS; f++) begin
       addrs.push_back(CSR_PROFILE + 12'(32 * p + 4 * f));
