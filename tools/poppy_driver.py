@@ -56,7 +56,17 @@ def main():
     shutil.rmtree(batch, ignore_errors=True)
     work.mkdir(parents=True, exist_ok=True)
 
-    # Rows hold no quoting, so a plusarg may not contain a blank
+    # Rows hold no quoting, so a test with a blank inside an argument fails here
+    runnable = []
+    for test in tests:
+        if any(re.search(r"\s", word) for word in row_words(test)):
+            Path(test["log"]).write_text("an argument holds a blank\n", encoding="utf-8")
+            Path(test["result"]).write_text("fail an argument holds a blank\n", encoding="utf-8")
+        else:
+            runnable.append(test)
+    tests = runnable
+    if not tests:
+        return 0
     lanes = work / "lanes.txt"
     lanes.write_text("".join(" ".join(row_words(t)) + "\n" for t in tests), encoding="utf-8")
 
