@@ -4,7 +4,9 @@
 import argparse
 import hashlib
 import json
+import os
 import re
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -18,6 +20,21 @@ ERROR_RE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
 BUILD_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal",
                "--x-assign", "unique", "--x-initial", "unique"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+
+
+def call(command, log, timeout):
+    """Run a command into a log, returning its exit code or None on a timeout."""
+    log.write("$ " + " ".join(command) + "\n")
+    log.flush()
+    # A session of its own, so a timeout also stops the compilers a build starts
+    with subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                          start_new_session=True) as process:
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
 
 
 def build_key(test):
@@ -35,12 +52,8 @@ def build(verilator, work, test, threads, timeout):
         command += ["-f", file_list]
     command += [f"-G{param}" for param in test["params"]]
     with open(obj / "build.log", "w", encoding="utf-8") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout, check=False).returncode
-        except subprocess.TimeoutExpired:
+        code = call(command, log, timeout)
+        if code is None:
             log.write(f"build timed out after {timeout} s\n")
             return None, f"build timed out after {timeout} s"
     if code != 0:
@@ -52,13 +65,9 @@ def run(executable, test, timeout):
     seed = test["seed"]
     command = [str(executable), *RUN_FLAGS, f"+verilator+seed+{seed}", *test["plusargs"]]
     with open(test["log"], "w", encoding="utf-8") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout, check=False).returncode
-        except subprocess.TimeoutExpired:
-            return f"fail timed out after {timeout} s"
+        code = call(command, log, timeout)
+    if code is None:
+        return f"fail timed out after {timeout} s"
     if code != 0:
         return f"fail exit status {code}"
     with open(test["log"], encoding="utf-8", errors="replace") as log:
