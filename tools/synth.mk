@@ -1,8 +1,6 @@
 # Synthesis of one build at the slow corner with gatesyn, included by the top
 # Makefile after tools.mk
 
-GATESYN ?= gatesyn
-
 SYNTH_DIR    := build/synth/$(BUILD_NAME)
 SYNTH_SDC    := syn/cla_top.sdc
 SYNTH_GROUPS := syn/cla_top_paths.tcl
