@@ -179,4 +179,4 @@ model:
 # Only the folders that these targets write, because build/ may hold
 # other work too
 clean:
-	rm -rf build/lint build/test build/cases build/elab build/model $(VENV)
+	rm -rf build/lint build/test build/cases build/elab build/model build/synth $(VENV)
