@@ -7,7 +7,14 @@ a transaction-level reference model written from :doc:`interface`. It runs in
 the simulator and in Verilator from the same sources, so it keeps to plain
 modules, tasks, classes and queues. A test is chosen with ``+TEST=<name>`` and
 ends with one line, ``TEST <name> PASSED checks=<n>`` or ``TEST <name> FAILED
-...``. A failed test, a test that checked nothing and a hung test (the cycle
+...``. The testbench takes its random seed from ``+SEED=<n>``
+only, so a run by hand names it there as well as in the simulator's seed
+option. Each line of ``dv/tests/tests.txt`` is ``<name> <kind> <seed>
+[plusargs]`` with a positive seed; kind ``top`` runs ``cla_tb`` with the
+build parameters and ``+CASE_DIR`` set to the tables that ``make test`` has
+the table builder write for the build, ``unit:<dir>`` runs ``cla_<dir>_tb``
+at its own parameters, and ``py`` runs a Python script. A testbench fails on
+an unknown ``+TEST`` name. A failed test, a test that checked nothing and a hung test (the cycle
 watchdog, ``+MAX_CYCLES``) all exit non-zero.
 
 Files
