@@ -20,6 +20,7 @@ Module              Job
 ``buckets.py``      Bucket merge mapping of leaves to merged buckets
 ``forest.py``       Rules to trees, memory use, descriptors of a build
 ``descriptors.py``  Word encodings, the text form, ring images
+``update.py``       Incremental insert and delete, tree rebuild
 ``walker.py``       Lookup model over the written words, linear search
 ``cases.py``        Case files and the epoch check
 ==================  ======================================================
@@ -62,6 +63,12 @@ box are dropped from it, because they can never win there. The covering rule
 is then pinned to the tree, so push-up cannot take it away from the rules it
 hides.
 
+A cut that leaves one child with every rule of the node separates nothing,
+and rules that share a point cannot be separated further down either, while
+every extra level copies them again. Such a node is treated as if it were at
+the last level: it becomes a leaf with the best ``BUCKET_STAGES`` rules and
+pushes the rest up.
+
 Rules to trees
 --------------
 
@@ -73,38 +80,59 @@ Recursive Endpoint-Cutting and Bucket Compression on FPGA" reviews in
 section 2.2. We look at the two fields with the most endpoints (the two
 addresses in ``ipv4`` and ``ipv6``). A rule is wide in one of them when it
 covers more than 1/256 of the field's elementary intervals, and at least
-``2 * BUCKET_STAGES`` of them. That gives four groups:
+``2 * BUCKET_STAGES`` of them. The same measure applies to the other
+fields, and a rule wide in both main fields but narrow in another field with
+at least four times that many intervals (a port) is set apart, because a
+tree can separate it without cutting an address. That gives five groups:
 
-=====  ============================  ==========================================
-Group  Rules                         Tree
-=====  ============================  ==========================================
-0      Narrow in both fields         Any tree but the last, as filler
-1      Wide in the first field only  A tree that never cuts the first field
-2      Wide in the second only       A tree that never cuts the second field
-3      Wide in both                  The last tree, which cuts every field
-=====  ============================  ==========================================
+=====  ==============================  ========================================
+Group  Rules                           Tree
+=====  ==============================  ========================================
+0      Narrow in both main fields      Any tree but the last, as filler
+1      Wide in the first only          A tree that never cuts the first field
+2      Wide in the second only         A tree that never cuts the second field
+3      Wide in both, and in the ports  The last tree, which cuts every field
+4      Wide in both, narrow in a port  A tree that cuts neither main field
+=====  ==============================  ========================================
 
 For example, a rule ``SA=* DA=10.1.2.3/32`` belongs to the group that is
 wide in the source address, and its tree cuts the destination and the
 ports, so it lands in one leaf. Trees are built in order: the tree of group
-1, the tree of group 2, any further trees, and the last tree. Each takes its
-own group and then narrow rules in address order until its merged buckets are
-about 97% used (the slice is adjusted by the measured use, as below). Once
-the narrow rules run out, the trees before the last take the rules meant for
-the last tree. A rule that a tree pushes up, and a group 1 or 2 rule that its
-tree cannot hold, goes on to the last tree. With fewer than four trees,
+1, the tree of group 2, the tree of group 4, any further trees, and the last
+tree. Each takes its own group and then narrow rules in address order until
+its merged buckets are about 97% used (the slice is adjusted by the measured
+use, as below). The group 4 tree takes no narrow rules, and it is only used
+as such once the narrow rules have run out. Otherwise it becomes an ordinary
+tree and group 4 joins the last tree, which is what happens with the
+ACL-style table. Once the narrow rules run out, the trees before the last
+take the rules meant for the last tree. A group 1 or 2 rule that its tree
+cannot hold goes on to the last tree. With fewer than five trees, group 4,
 group 2 and then group 1 join the last tree.
+
+Rules wide in both addresses that stack over each other cannot be separated
+by any cut, and in the last tree they force deep cuts that copy everything
+beside them. Before the trees are built we therefore move some of them to
+the overflow bank. Every corner of every group 3 rule is a sample point, and
+while some point lies in more than ``BUCKET_STAGES`` group 3 rules, the rule
+over most such points goes to the bank, up to three quarters of the bank.
 
 Push-up
 -------
 
 Each rule counts the leaves it reaches in the tree. When a cut would take a
 rule past the duplication limit, the rule is pushed up and leaves the tree,
-as the recursive endpoint cutting of section 3.2 does, and it is placed with
-the rules of the last tree. The last tree pushes nothing. The limit starts at
-8. A tree that has taken every remaining rule and still has room raises its
-limit fourfold, and when the last tree does not fit the whole forest is built
-again with limits of 32 and then 256.
+as the recursive endpoint cutting of section 3.2 does, and it joins the rule
+set of the next tree, so a rule can travel through every tree. The limit
+starts at 8. A tree that has taken every remaining rule and still has room
+raises its limit fourfold.
+
+The last tree first takes all its rules without push-up. If that does not
+fit its memories, it is built again with duplication limits of 256, 128,
+64, 16 and 4, and what it pushes up (or cannot fit into a leaf at the last
+level) goes to the overflow bank, as long as the bank has room for it. When even
+that fails, the whole forest is built again with limits of 32 and then 256
+for the trees before the last. With ``OVF_ENTRIES = 0`` the last tree must
+hold everything.
 
 A tree's slice of filler starts at 80% of its slots and grows or shrinks with
 the tree's use of merged buckets, leaves and node words, so a tree whose
@@ -137,16 +165,75 @@ Descriptors of a build
 
 A build writes the action records, then per tree every used slot (with the
 bucket's visibility word on its last slot), the leaves, the nodes deepest
-first with their bases, and last the root. Every tree gets a ``ROOT_WR``,
+first with their bases, then an ``OVF_WR`` with content and visibility for
+every bank rule, and last the roots. Every tree gets a ``ROOT_WR``,
 ``root=none`` when it holds no rule. A build can use the whole memory or one
 of two regions (the lower or upper half of every level, of the leaves, of the
-buckets and of the action records), so one generation can be rebuilt while
-the other runs. :doc:`text_form` gives the syntax and the generation tags.
+buckets, of the action records and of the bank), so one generation can be
+rebuilt while the other runs. A region build also hides, in its own
+generation, the bank entries that an earlier build left visible there.
+:doc:`text_form` gives the syntax and the generation tags.
 
-Incremental insert and delete are not implemented. The modules keep cutting,
-placement, bucket mapping and emission apart so that they can be added:
-insert walks the existing cuts and splits a leaf that overflows, and delete
-clears a slot and its visibility bit.
+Incremental updates
+-------------------
+
+``update.py`` keeps a host image of a loaded table: every tree's nodes and
+leaves with their word positions, each merged bucket stage by stage, the
+bank, and the free words of each tree's half of the memories. A table meant
+for updates is loaded whole into the lower half of every tree and built
+without the shadowing of covering rules, because deleting a covering rule
+would otherwise uncover rules that are missing from the leaves below it.
+
+Changes are grouped into transactions. Inside one, every new shared word
+goes where the running generation ``C`` cannot reach it, and the bases,
+roots and visibility words of the next generation ``N`` are pointed at it.
+The transaction then ends with ``COMMIT``, and every per-generation write of
+the transaction is repeated for the old generation, which the write
+interlock holds back until that generation has drained. Only after that are
+the words that no generation reaches any more given back to the free lists.
+A slot or bank entry whose visibility bit is clear in ``C`` counts as out of
+reach, since a lookup never uses it.
+
+Insert walks the cuts of the first tree with every field of the rule as a
+range and collects the leaves and empty children it reaches. A tree before
+the last that would hold more copies than the duplication limit (8) passes
+the rule on to the next tree, and a rule wide in both addresses, by the
+measure of the load, starts at the last tree, as in a whole build. For each
+leaf reached:
+
+* The rule goes into a free stage of the leaf's merged bucket. The slot is
+  written first, then the bucket's visibility word for ``N``. Other leaves of
+  the bucket whose mask already has that stage also see the rule, which is
+  harmless, because a slot only matches keys that its rule matches.
+* When the bucket is full but the leaf has fewer than ``BUCKET_STAGES``
+  rules, the leaf moves to the fullest bucket with room for all its rules.
+* When the leaf itself is full, it is split. We build a subtree over its
+  rules and the new one, with as many levels as are left below the leaf's
+  parent, and place it in free words.
+* An empty child becomes a new leaf.
+
+A leaf word, or a node word whose child types change, is never rewritten
+while ``C`` can reach it. It is written anew together with its siblings
+(they sit contiguously), and the parent's base for ``N`` points at the new
+group, or the root for ``N`` at a new root. The parent's own content word
+does not change, so the copying stops there.
+
+If a step in a tree runs out of free words or levels, the tree is left as it
+was and the rule goes on to the next tree. What the last tree refuses goes
+to a free bank entry (``OVF_WR`` with the slot word, then visibility for
+``N``). When the bank is full, the last tree is rebuilt from its own rules,
+every bank rule and the new one into the other half of its memories, its
+root for ``N`` is swapped with ``ROOT_WR``, and the bank entries whose rules
+the new tree holds are hidden. After the ``COMMIT`` and the old generation's
+update, the whole old half and those entries are free. The bank entries
+stay in use until then, so a second rebuild in the same transaction stays in
+the new half, whose words no generation reaches yet.
+
+Delete clears the rule's bits in the visibility words of ``N`` and the bank
+entry's visibility bit. The slots and the entry become free after the
+``COMMIT`` and the old generation's update. A stage left behind by a leaf
+that moved to another bucket keeps its rule until that rule is deleted or
+the tree is rebuilt.
 
 Checking a build
 ----------------
@@ -154,12 +241,16 @@ Checking a build
 The walker in ``walker.py`` knows only the word and descriptor layouts of the
 interface specification. It applies the encoded descriptors to a model of
 the tables, refuses a per-generation write tagged with the current
-generation, and refuses a shared write to any word that the running
-generation can reach. Its lookup follows the tree walk, the visibility bits,
-the slot match and the best over trees. ``cases.py`` compares it with a
+generation, an ``OVF_WR`` past ``OVF_ENTRIES`` or without a write flag, and a
+shared write to any word that the running generation can reach (a slot or
+bank entry only where it is visible in that generation). Its lookup follows
+the tree walk, the visibility bits, the slot match, the best over trees and
+then the bank, which loses an exact tie. ``cases.py`` compares it with a
 linear search over the rule set in force for every key after every
-``COMMIT``. Keys are half random and half inside a random rule, a third of
-those at or just beside a rule's edge.
+``COMMIT``, and for an update also the other generation at the end of the
+stream. Keys are half random and half inside a random rule, a third of those
+at or just beside a rule's edge, and for an update half of them aim at the
+rules that were inserted or deleted.
 
 ``dv/builder/test_builder.py`` checks hand-computed words (the SECDED example
 of :doc:`ecc`, a slot, node, base, leaf, root and descriptor header of the
@@ -168,6 +259,51 @@ packets of the four-rule table, the walker against the linear search for
 every layout and for builds with 1 and 8 trees, 4 and 20 levels and 2 and 16
 bucket stages, double-buffered updates, and that a corrupted leaf and an
 overlapping region are caught.
+
+``dv/builder/test_update.py`` checks the walker's bank rules (range, flags,
+live generation, a content write to a visible entry, the tree winning an
+exact tie), that rules pushed up land in a later tree or the bank, a last
+tree that spills into the bank, and incremental updates against the linear
+search in both generations: interleaved inserts and deletes on every layout,
+on builds of 1 tree with 4 levels, 2 stages and no bank, 8 trees with 512
+entries, 1 tree with 20 levels and 16 stages, and 2 trees with 6 levels, 4
+stages and 8 entries; deleting every rule and filling again; a full-wildcard
+rule going to the last tree; the bank filling and the last tree being
+rebuilt, also with no bank at all; and a stream whose old generation was
+never brought up to date, which must fail.
+
+Cases
+-----
+
+``make_cases.py`` writes the cases of one build into ``build/cases/<build>``
+(``make cases``). It takes ``--profile``, ``--trees``, ``--node-stages``,
+``--bucket-stages``, ``--ovf-entries`` (0 unless given, so that no case
+writes the bank of a build without one), ``--seed`` and ``--out``. Each case
+is a descriptor file with its ring image, the rule set of every epoch
+(``<case>.e<N>.rules`` is the set that the N+1-th ``COMMIT`` makes current)
+and keys. Every case is checked by the walker before it is written. Small
+builds cannot hold every table, so each case falls back to fewer rules.
+
+==================  ==========================================================
+Case                Contents
+==================  ==========================================================
+``random_small``    One whole build of up to 300 ACL-style rules
+``update``          Three whole builds in alternate regions
+``wildcard_push``   Rules of one port and any address, then a full-wildcard
+                    rule that lands in the last tree, among others in a
+                    leaf that hangs from the root, then more rules and the
+                    wildcard's delete, one transaction each
+``insert_delete``   Six transactions of interleaved inserts and deletes
+``bank_rebuild``    /32 destinations counting up until the bank is full and
+                    the last tree is rebuilt and swapped, then inserts and
+                    deletes on the rebuilt table
+==================  ==========================================================
+
+The update cases replay through the ``builder_update`` test with
+``+CASE=<case>``. On the default build (``ipv4``, 4 trees, 12 levels, 8
+bucket stages) that test passed with ``insert_delete``, ``wildcard_push``
+and ``bank_rebuild``, the last both with a 256-entry bank and with none.
+The cases of the other builds have been checked by the walker only.
 
 Fit
 ---
@@ -181,29 +317,44 @@ visibility 13 bits per generation (both counted). The ACL-style table must
 stay within 64 bytes per rule and both tables must fit, and the script exits
 with status 1 otherwise.
 
-The figures below are from ``python3 dv/builder/fit.py`` (seed 1), which
-exits with status 1 because the firewall-style table does not fit. It runs
-for about 80 seconds.
+The figures below are from ``build/venv/bin/python dv/builder/fit.py``
+(seed 1), which exits with status 1 because the firewall-style table does
+not fit. It takes about two and a half minutes of processor time.
 
 =================  ============  ==============  ============================
 Table              Bytes/rule    Slots per rule  Result
 =================  ============  ==============  ============================
-ACL-style, 32,768  52.1          1.44            Fits, 2,000 lookups checked
-Firewall, 16,384   not reached                   Last tree does not fit
+ACL-style, 32,768  51.8          1.43            Fits, 2,000 lookups checked
+Firewall, 16,384   not reached                   16,133 rules placed
 =================  ============  ==============  ============================
 
-The ACL-style table holds 8,933, 8,857, 11,214 and 3,764 rules in trees 0 to
-3, on 1,457, 1,533, 1,507 and 1,514 of the 1,536 merged buckets (47,070
-slots, 5,426 nodes and 16,972 leaves in all). The margin is small: tree 1 is
-within 3 buckets of full, and the last tree holds the 181 rules wide in both
-addresses (a wildcard source with a /16 destination, for example), which are
-copied into many leaves of the narrow rules beside them.
+The ACL-style table holds 8,933, 8,807, 11,189 and 3,839 rules in trees 0 to
+3 and none in the bank (46,832 slots, 5,375 nodes and 16,708 leaves in all).
+The margin is small: tree 1 is within a few buckets of full, and the last
+tree holds the rules wide in both addresses (a wildcard source with a /16
+destination, for example), which are copied into many leaves of the narrow
+rules beside them.
 
-For the firewall-style table, trees 0 and 1 take slices of about 7,300 and
-7,700 rules, the narrow rules and those wide in one address. Tree 2 then
-takes the 1,341 rules wide in both addresses (wildcard or /16 to /23
-addresses over port ranges, which overlap deeply) with push-up, but about
-1,000 of them are still left for the last tree under every duplication
-limit, and there they need more than 15,350 nodes and leaves against 4,096
-nodes and 8,192 leaves. Smaller builds fit: every build of the tests above
-fits its few hundred rules.
+The firewall-style table has 1,341 rules wide in both addresses, and they
+stack up to about 40 deep over single points, against ``BUCKET_STAGES``
+slots per leaf and tree. Trees 0 and 1 take about 7,300 and 7,700 rules, the
+narrow rules and those wide in one address. Two approaches were tried on
+the rest:
+
+* Taking the rules that stack deepest to the bank before any tree is built.
+  This moved up to 192 rules to the bank, but the last tree still needed
+  more than 15,350 nodes and leaves for the remaining 858 rules under every
+  duplication limit.
+* Adding the group 4 tree that cuts only ports and protocol, with the rule
+  that a cut separating nothing ends the node. The group 4 tree is given
+  850 to 970 rules and keeps about 540 of them at under half of its
+  memory, and the last tree gets about 720 rules, mostly wildcard sources
+  with a /16 to /23 destination over any port (and the mirror image). At a
+  duplication limit of 128 it fits its memories but pushes 417 rules up,
+  against the 166 entries that the first step leaves in the bank.
+
+The best attempt places 16,133 of the 16,384 rules: 7,255, 7,785, 535 and
+302 in trees 0 to 3 and 256 in the bank, on 31,087 slots, 5,807 nodes and
+15,261 leaves. The other 251 rules do not fit, so the fit test is a known
+failure. Smaller builds fit: every build of the tests and cases above fits
+its few hundred rules.

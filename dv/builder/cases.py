@@ -6,6 +6,7 @@ from descriptors import Descriptor, encode_all, write_text, write_ring
 from forest import Forest
 from generate import keys as make_keys
 from rules import format_key
+from update import Table
 from walker import Walker, LinearSearch
 
 
@@ -13,36 +14,40 @@ class CaseError(Exception):
     pass
 
 
-def check_epochs(geometry, descs, epochs, keys):
+def check_epochs(geometry, descs, epochs, keys, both=False):
     """Run the descriptor stream through the walker and compare every key with
-    the linear search of each epoch's rule set after its COMMIT."""
+    the linear search of each epoch's rule set after its COMMIT. With both,
+    the other generation must give the same at the end of the stream, as it
+    does once an update has brought it up to date."""
     layout = geometry.layout
     walker = Walker(geometry)
     words = encode_all(layout, descs)
     epoch = -1
     checked = 0
-    for desc, word in zip(descs, words):
-        walker.apply(word)
-        if desc.op != "COMMIT":
-            continue
-        epoch += 1
-        if epoch >= len(epochs):
-            continue
+
+    def compare(gen):
+        nonlocal checked
         ruleset, actions = epochs[epoch]
         search = LinearSearch(layout, ruleset.rules)
         for key in keys:
             best = search.lookup(key)
             want = None if best is None else (best.rule_id, actions[best.action])
-            got = walker.lookup(key)
+            got = walker.lookup(key, gen)
             if got != want:
-                raise CaseError(f"epoch {epoch}: key {key} gives {got}, linear search {want}")
+                raise CaseError(f"epoch {epoch}, generation {gen}: key {key} gives {got}, "
+                                f"linear search {want}")
             checked += 1
+
+    for desc, word in zip(descs, words):
+        walker.apply(word)
+        if desc.op != "COMMIT":
+            continue
+        epoch += 1
+        if epoch < len(epochs):
+            compare(walker.current)
+    if both and 0 <= epoch < len(epochs):
+        compare(walker.current ^ 1)
     return checked
-
-
-def build_epoch(ruleset, geometry, gen, options=None):
-    forest = Forest(ruleset, geometry, options)
-    return forest, forest.descriptors(gen)
 
 
 def write_case(out_dir, name, geometry, epochs, key_count, seed, header, regions):
@@ -51,10 +56,12 @@ def write_case(out_dir, name, geometry, epochs, key_count, seed, header, regions
     (1 for the first epoch)."""
     layout = geometry.layout
     descs, built = [], []
+    visible = [set(), set()]     # overflow entries visible per generation
     for number, ruleset in enumerate(epochs):
         gen = (number + 1) % 2
-        forest, writes = build_epoch(ruleset, geometry.with_region(regions[number]), gen)
-        descs += writes + [Descriptor("COMMIT")]
+        forest = Forest(ruleset, geometry.with_region(regions[number]))
+        descs += forest.descriptors(gen, stale=visible[gen]) + [Descriptor("COMMIT")]
+        visible[gen] = set(forest.bank_entries())
         built.append((ruleset, forest.actions))
     all_rules = [rule for ruleset in epochs for rule in ruleset.rules]
     keys = make_keys(layout, all_rules, key_count, seed)
@@ -84,3 +91,77 @@ def write_case(out_dir, name, geometry, epochs, key_count, seed, header, regions
             for key in keys:
                 out.write(format_key(layout, key) + "\n")
     return checked, len(descs)
+
+
+def _write_epochs(out_dir, name, geometry, descs, rulesets, keys, lines):
+    layout = geometry.layout
+    base = os.path.join(out_dir, name)
+    write_text(layout, descs, base + ".desc", lines)
+    write_ring(encode_all(layout, descs), base + ".ring")
+    for number, ruleset in enumerate(rulesets):
+        ruleset.write(f"{base}.e{number}.rules", lines + [f"Epoch {number}."])
+    with open(base + ".keys", "w") as out:
+        for line in lines:
+            out.write(f"# {line}\n")
+        for key in keys:
+            out.write(format_key(layout, key) + "\n")
+
+
+class UpdateRun:
+    """A table loaded whole and then changed by incremental transactions,
+    with the rule set of every epoch kept for the check."""
+
+    def __init__(self, geometry, initial):
+        self.geometry = geometry
+        self.table = Table(geometry)
+        self.table.load(initial)
+        self.epochs = [(self.table.commit(), dict(self.table.actions))]
+        self.changed, self.outcomes = [], []
+
+    def apply(self, kind, item):
+        if kind == "insert":
+            outcome = self.table.insert(item)
+            self.outcomes.append(outcome)
+            self.changed.append(item)
+            return outcome
+        self.changed.append(self.table.rules[item])
+        self.table.delete(item)
+        return None
+
+    def commit(self):
+        self.epochs.append((self.table.commit(), dict(self.table.actions)))
+
+    def write(self, out_dir, name, key_count, seed, header):
+        """Checks every epoch, and both generations at the end, with keys of
+        which half aim at the changed rules, then writes the case. Returns
+        the keys checked and the descriptor count."""
+        geometry, layout = self.geometry, self.geometry.layout
+        descs = self.table.take()
+        all_rules = [rule for ruleset, _ in self.epochs for rule in ruleset.rules]
+        keys = make_keys(layout, self.changed, key_count // 2, seed) if self.changed else []
+        keys += make_keys(layout, all_rules, key_count - len(keys), seed + 1)
+        checked = check_epochs(geometry, descs, self.epochs, keys, both=True)
+        lines = header + [f"Generated by dv/builder/make_cases.py for {layout.name}, "
+                          f"{geometry.num_trees} trees, {geometry.node_stages} levels, "
+                          f"{geometry.bucket_stages} bucket stages, {geometry.ovf_entries} "
+                          f"overflow entries, seed {seed}."]
+        _write_epochs(out_dir, name, geometry, descs, [e[0] for e in self.epochs], keys, lines)
+        return checked, len(descs)
+
+
+def write_update_case(out_dir, name, geometry, initial, steps, key_count, seed, header,
+                      watch=None):
+    """An update case from a fixed list of transactions. steps: per
+    transaction a list of ("insert", rule) and ("delete", rule id), applied
+    in order and closed by a COMMIT. watch(step, table) is called after
+    every step. Returns the table, the insert outcomes, the keys checked and
+    the descriptor count."""
+    run = UpdateRun(geometry, initial)
+    for number, step in enumerate(steps):
+        for kind, item in step:
+            run.apply(kind, item)
+        run.commit()
+        if watch is not None:
+            watch(number, run.table)
+    checked, written = run.write(out_dir, name, key_count, seed, header)
+    return run.table, run.outcomes, checked, written

@@ -117,12 +117,18 @@ class TreeBuilder:
     (None keeps every rule, as the last tree must). max_hops is the number of
     internal levels on any path. fields masks the fields the tree may cut.
     With straddle set, a chosen cut that runs through more than that share
-    of the node's rules is dropped while another chosen cut stays.
+    of the node's rules is dropped while another chosen cut stays. Without
+    shadow, rules hidden behind a covering rule stay in the node, which a
+    table that will see deletes needs. With futile, a node whose cuts leave
+    one child with all its rules keeps the best ones and pushes the rest.
     """
 
     def __init__(self, space, bucket_stages, max_hops, dup_limit=None, max_cuts=3,
-                 max_nodes=1 << 30, leaf_limit=None, fields=None, straddle=None):
+                 max_nodes=1 << 30, leaf_limit=None, fields=None, straddle=None, shadow=True,
+                 futile=False):
         self.space = space
+        self.shadow = shadow
+        self.futile = futile
         self.fields = None if fields is None else np.asarray(fields, dtype=bool)
         self.straddle = straddle
         self.leaf_limit = leaf_limit or bucket_stages
@@ -197,7 +203,8 @@ class TreeBuilder:
         space = self.space
         rules = work.rules[~self.pushed[work.rules]]
         lo, hi = self._clip(work, rules)
-        rules, lo, hi = self._shadow(work, rules, lo, hi)
+        if self.shadow:
+            rules, lo, hi = self._shadow(work, rules, lo, hi)
         if rules.size <= self.leaf_limit or (rules.size <= self.stages
                                                and work.hop >= self.max_hops):
             work.leaf = rules
@@ -251,6 +258,11 @@ class TreeBuilder:
         for n in range(1 << len(cuts)):
             for c in range(len(cuts)):
                 members[n] &= right[c] if (n >> c) & 1 else left[c]
+        # A cut that leaves some child with every rule of the node cannot
+        # separate them further down either, and each level it adds copies
+        # them again. With futile set we stop there as if at the last level.
+        if self.futile and members.all(axis=1).any():
+            return self._overflow(work, rules)
         per_rule = members.sum(axis=0)
         copies = self.copies[rules] - 1 + per_rule
         if self.dup_limit is not None:

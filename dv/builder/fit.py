@@ -38,6 +38,11 @@ def main():
             forest = Forest(ruleset, geometry, trace=args.trace)
         except FitError as err:
             print(f"{style} {count}: FAIL, does not fit: {err}")
+            if err.partial is not None:
+                best = err.partial
+                print(f"  best attempt: {best['placed']} rules placed, rules per tree "
+                      f"{best['rules_per_tree']}, {best['bank']} in the overflow bank, "
+                      f"{best['nodes']} nodes, {best['leaves']} leaves, {best['slots']} slots")
             failed += 1
             continue
         memory = forest.memory()
@@ -45,6 +50,8 @@ def main():
         words = ", ".join(f"{name} {n} x {w}" for name, (n, w) in memory["words"].items())
         print(f"{style} {count}: {per_rule:.1f} bytes per rule, {memory['slots_per_rule']:.2f} "
               f"slots per rule, rules per tree {memory['rules_per_tree']}, "
+              f"{memory['bank']} in the overflow bank, {memory['nodes']} nodes, "
+              f"{memory['leaves']} leaves, {memory['slots']} slots, "
               f"{time.time() - start:.0f} s")
         print(f"  words: {words}")
 

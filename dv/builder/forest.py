@@ -3,8 +3,9 @@
 Rules are sorted into groups by which of the two main fields they are wide
 in, and each group gets a tree that does not cut its wide field. Narrow rules
 fill the trees up to their merged buckets, and the last tree takes the rules
-wide in both fields with whatever the others push up or leave. The last tree
-pushes nothing: whatever it cannot hold makes the build fail.
+wide in both fields with whatever the others leave. A rule that a tree
+pushes up joins the rules of the next tree, and what the last tree pushes
+goes to the overflow bank.
 """
 
 from dataclasses import dataclass
@@ -16,12 +17,13 @@ from buckets import merge
 from cutting import RankSpace, TreeBuilder, Internal, Leaf, CapacityError
 from descriptors import Descriptor
 from layout import BASE_W, LEAF_W, ACTIONS
-from rules import field_interval
 from placement import place, PlacementError
 
 
 class FitError(Exception):
-    pass
+    def __init__(self, message, partial=None):
+        super().__init__(message)
+        self.partial = partial      # memory() of the best build that missed
 
 
 @dataclass
@@ -31,6 +33,10 @@ class Options:
     fill_target: float = 0.97
     attempts: int = 6
     straddle: float = 0.1
+    last_limits: tuple = (None, 256, 128, 64, 16, 4)
+    shadow: bool = True
+    bank_first: float = 0.75
+    futile: bool = True
 
 
 class TreeBuild:
@@ -67,41 +73,51 @@ class Forest:
     # Build
 
     def _groups(self):
-        """Rule numbers of the four largeness groups, each in address order.
+        """Rule numbers of the five largeness groups, each in address order.
 
         A rule is wide in a field when it spans more than 1/256 of the
-        field's elementary intervals (and at least two leaves' worth). We
-        look at the two fields with the most endpoints. Group 0 is narrow in
-        both, group 1 wide in the first only, group 2 wide in the second only
-        and group 3 wide in both.
+        field's elementary intervals (and at least two leaves' worth). The
+        two fields with the most endpoints are the main ones. Group 0 is
+        narrow in both, group 1 wide in the first only, group 2 wide in the
+        second only and group 3 wide in both. Group 4 takes the rules of
+        group 3 that are narrow in another field with many endpoints (a
+        port), which a tree can separate without cutting an address.
         """
         space, nfields = self.space, len(self.ruleset.layout.fields)
         count = len(self.ruleset.rules)
-        self._major = np.argsort(-space.top, kind="stable")[:2]
-        wide = []
-        for f in self._major:
-            limit = max(2 * self.geo.bucket_stages, space.top[f] // 256)
-            wide.append(space.hi[f] - space.lo[f] + 1 > limit)
+        self.major = np.argsort(-space.top, kind="stable")[:2]
+        limits = np.maximum(2 * self.geo.bucket_stages, space.top // 256)
+        wide = (space.hi - space.lo + 1) > limits[:, None]
+        main = [wide[f] for f in self.major]
         if nfields < 2:
-            wide.append(np.zeros(count, dtype=bool))
-        self._group = np.select([wide[0] & wide[1], wide[0], wide[1]], [3, 1, 2], default=0)
+            main.append(np.zeros(count, dtype=bool))
+        minor = np.ones(nfields, dtype=bool)
+        minor[self.major] = False
+        self.minor = minor
+        separable = minor & (space.top >= 4 * limits)
+        narrow_minor = (~wide[separable]).any(axis=0) if separable.any() else np.zeros(count, bool)
+        self._group = np.select([main[0] & main[1] & narrow_minor, main[0] & main[1], main[0],
+                                 main[1]], [4, 3, 1, 2], default=0)
         everything = self._order(np.arange(count, dtype=np.int64))
-        return [everything[self._group[everything] == g] for g in range(4)]
+        return [everything[self._group[everything] == g] for g in range(5)]
 
     def _order(self, members):
         """Rules in address order, by the first main field and then the second."""
         space = self.space
-        keys = [space.lo[f][members] for f in self._major[::-1]]
+        keys = [space.lo[f][members] for f in self.major[::-1]]
         return members[np.lexsort(keys)]
 
     def _plan(self, groups):
-        """Cut fields and first rules of every tree, in build order.
+        """Cut fields, first rules and filler use of every tree, in build
+        order.
 
         Group 1 gets a tree that never cuts its wide field, group 2 likewise,
-        and the last tree takes group 3 with whatever the others leave. The
-        trees in between start empty and take narrow rules, and once those
-        run out, the rules meant for the last tree. With fewer trees, groups 2
-        and then 1 go to the last tree.
+        and group 4 a tree that cuts only the other fields and takes no
+        filler, if the narrow rules are gone by then. The last tree takes
+        group 3 with whatever the others leave. The trees in between start
+        empty and take narrow rules, and once those run out, the rules meant
+        for the last tree. With fewer trees, group 4, group 2 and then group
+        1 go to the last tree.
         """
         nfields = len(self.ruleset.layout.fields)
         every = np.ones(nfields, dtype=bool)
@@ -109,16 +125,20 @@ class Forest:
         for g in (1, 2):
             if groups[g].size and len(plan) < self.geo.num_trees - 1:
                 fields = every.copy()
-                fields[self._major[g - 1]] = False
-                plan.append((fields, groups[g]))
+                fields[self.major[g - 1]] = False
+                plan.append((fields, groups[g], True))
             else:
                 last.append(groups[g])
+        if groups[4].size and len(plan) < self.geo.num_trees - 1:
+            plan.append((self.minor, groups[4], False))
+        else:
+            last.append(groups[4])
         while len(plan) < self.geo.num_trees - 1:
-            plan.append((every, groups[0][:0]))
-        plan.append((every, np.concatenate(last)))
+            plan.append((every, groups[0][:0], True))
+        plan.append((every, np.concatenate(last), True))
         return plan
 
-    def _fit_tree(self, number, core, filler, last, fields):
+    def _fit_tree(self, number, core, filler, fields):
         """Builds tree `number` from its own rules and a slice of `filler`.
         The slice grows while the tree has room and shrinks when it
         overflows. A tree that takes every remaining rule and still has room
@@ -129,17 +149,15 @@ class Forest:
         node_cap = sum(geo.level_span(level)[1] for level in range(geo.node_stages))
         bucket_start, bucket_cap = geo.bucket_span()
         slot_cap = bucket_cap * geo.bucket_stages
-        limit = None if last else self.dup_limit
-        if last:
-            size = len(members)
-        else:
-            size = min(len(members), max(len(core), int(slot_cap * 0.8)))
+        limit = self.dup_limit
+        size = min(len(members), max(len(core), int(slot_cap * 0.8)))
         best = None
         for _ in range(opts.attempts):
             builder = TreeBuilder(self.space, geo.bucket_stages, geo.node_stages, limit,
                                   max_nodes=(node_cap + geo.leaf_span()[1]) * 5 // 4,
                                   leaf_limit=opts.leaf_limit or None,
-                                  fields=None if last else fields, straddle=opts.straddle)
+                                  fields=fields, straddle=opts.straddle,
+                                  shadow=opts.shadow, futile=opts.futile)
             try:
                 tree = builder.build(members[:size])
                 use, result = self._try_tree(number, tree, bucket_start, bucket_cap)
@@ -153,7 +171,7 @@ class Forest:
             if result is not None:
                 if best is None or len(result.tree.rules) > len(best[1].tree.rules):
                     best = (size, result)
-                if last or use > opts.fill_target * 0.97:
+                if use > opts.fill_target * 0.97:
                     break
                 if size < len(members):
                     size = min(len(members), int(size * opts.fill_target / max(use, 0.05)))
@@ -162,14 +180,12 @@ class Forest:
                 else:
                     break
             else:
-                if last or (best is not None and best[0] == size):
+                if best is not None and best[0] == size:
                     break
                 size = int(size * min(opts.fill_target / use, 0.97))
                 if best is not None and size <= best[0]:
                     break
         if best is None:
-            if last:
-                raise FitError(f"tree {number}: the last tree does not fit ({self._why})")
             empty = TreeBuilder(self.space, geo.bucket_stages, geo.node_stages).build(members[:0])
             result = TreeBuild(number, empty, place(empty, geo), [])
             return result, members
@@ -198,10 +214,14 @@ class Forest:
 
     def _build(self):
         """Tries the duplication limits in turn: a higher limit keeps more
-        copies in the early trees and leaves fewer rules to the last one."""
+        copies in the early trees and leaves fewer rules to the last one.
+        When none fits, the error carries the memory use of the attempt that
+        placed the most rules, with the bank full and the rest left out."""
+        best = None
         for limit in self.options.dup_limits:
             self.dup_limit = limit
             self.trees = []
+            self.partial = None
             try:
                 self._build_once()
                 return
@@ -209,36 +229,128 @@ class Forest:
                 failure = err
                 if self.trace:
                     print(f"duplication limit {limit}: {err}")
-        raise failure
+            if self.partial is not None:
+                self.trees.append(self.partial[0])
+                self.bank = self.partial[1]
+                use = self.memory()
+                use["placed"] = sum(use["rules_per_tree"]) + use["bank"]
+                if best is None or use["placed"] > best["placed"]:
+                    best = use
+        raise FitError(str(failure), best)
+
+    def _deep(self, members, room):
+        """Rules wide in both main fields that stack deepest over each other.
+
+        Every corner of every member is a sample point. While some point lies
+        in more than BUCKET_STAGES members, the member over most such points
+        is taken out, at most `room` of them. No cut can separate rules that
+        share a point, so these are the rules that make the last tree cut
+        deep and copy the others, and the bank holds them at one entry each.
+        """
+        if room <= 0 or members.size <= self.geo.bucket_stages:
+            return members[:0]
+        lo, hi = self.space.lo[:, members], self.space.hi[:, members]
+        points = np.concatenate([lo, hi], axis=1)
+        cover = np.ones((points.shape[1], members.size), dtype=bool)
+        for f in range(lo.shape[0]):
+            cover &= (lo[f][None, :] <= points[f][:, None]) & (points[f][:, None] <= hi[f][None, :])
+        live = np.ones(members.size, dtype=bool)
+        taken = []
+        while len(taken) < room:
+            over = cover[:, live].sum(axis=1) > self.geo.bucket_stages
+            if not over.any():
+                break
+            score = np.where(live, cover[over].sum(axis=0), -1)
+            pick = int(np.argmax(score))
+            live[pick] = False
+            taken.append(pick)
+        return members[np.array(taken, dtype=np.int64)]
 
     def _build_once(self):
         rules = self.ruleset.rules
         groups = self._groups()
+        room = int(self.geo.bank_span()[1] * self.options.bank_first)
+        early = self._deep(groups[3], room)
+        self.early = [int(r) for r in early]
+        if early.size:
+            groups[3] = groups[3][~np.isin(groups[3], early)]
         plan = self._plan(groups)
         narrow, rest = groups[0], self._order(plan[-1][1])
-        for number, (fields, own) in enumerate(plan):
-            last = number == len(plan) - 1
-            if last:
-                own, filler = self._order(np.concatenate([narrow, rest])), own[:0]
+        carry = narrow[:0]
+        self.bank = []
+        for number, (fields, own, fill) in enumerate(plan):
+            if not fill and narrow.size:
+                fields, fill = np.ones_like(fields), True
+                rest = self._order(np.concatenate([rest, own]))
+                own = own[:0]
+            if number == len(plan) - 1:
+                members = self._order(np.concatenate([narrow, rest, carry]))
+                build, spill = self._fit_last(number, members, len(early))
+                self.trees.append(build)
+                self.bank = [int(r) for r in early] + [int(r) for r in spill]
+                break
+            if not fill:
+                filler = narrow[:0]
             elif narrow.size:
                 filler = narrow
             else:
                 filler, rest = rest, rest[:0]
-            build, left = self._fit_tree(number, own, filler, last, fields)
+            build, left = self._fit_tree(number, np.concatenate([own, carry]), filler, fields)
             self.trees.append(build)
 
-            # Narrow rules that did not fit wait for the next tree, the rest
-            # go on to the last tree.
+            # Pushed rules move on to the next tree. Narrow rules that did not
+            # fit wait for the next tree too, and the rest go to the last one.
+            carry = build.tree.pushed
+            moving = np.zeros(len(rules), dtype=bool)
+            moving[carry] = True
+            left = left[~moving[left]]
             if filler is narrow:
                 waiting = np.zeros(len(rules), dtype=bool)
                 waiting[left] = True
-                waiting[build.tree.pushed] = False
                 narrow = narrow[waiting[narrow]]
                 left = left[~waiting[left]]
             rest = self._order(np.concatenate([rest, left]))
-        placed = sum(len(t.tree.rules) for t in self.trees)
+        placed = sum(len(t.tree.rules) for t in self.trees) + len(self.bank)
         if placed != len(rules):
             raise FitError(f"{placed} of {len(rules)} rules placed")
+
+    def _fit_last(self, number, members, banked=0):
+        """The last tree takes every rule it is given. It first tries without
+        push-up, then with falling duplication limits, until what it pushes
+        up fits the overflow bank."""
+        geo, opts = self.geo, self.options
+        node_cap = sum(geo.level_span(level)[1] for level in range(geo.node_stages))
+        bucket_start, bucket_cap = geo.bucket_span()
+        room = geo.bank_span()[1] - banked
+        for limit in opts.last_limits:
+            builder = TreeBuilder(self.space, geo.bucket_stages, geo.node_stages, limit,
+                                  max_nodes=(node_cap + geo.leaf_span()[1]) * 5 // 4,
+                                  leaf_limit=opts.leaf_limit or None, straddle=opts.straddle,
+                                  shadow=opts.shadow, futile=opts.futile)
+            try:
+                tree = builder.build(members)
+                use, result = self._try_tree(number, tree, bucket_start, bucket_cap)
+            except CapacityError as err:
+                self._why = str(err)
+                use, result = 2.0, None
+            spill = members[:0]
+            if result is not None:
+                spill = np.union1d(result.tree.pushed, result.tree.failed).astype(np.int64)
+                if len(spill) > room:
+                    self._why = f"{len(spill)} rules left for {room} overflow entries"
+            if self.trace:
+                print(f"tree {number} (last): {len(members)} rules, limit {limit}, "
+                      f"use {use:.3f}, {len(spill)} to the bank, "
+                      f"{'fits' if result is not None and len(spill) <= room else self._why}",
+                      flush=True)
+            if result is not None and len(spill) <= room:
+                return result, spill
+            if result is not None:
+                held = len(members) - len(spill)
+                if self.partial is None or held > self.partial[2]:
+                    self.partial = (result, list(self.early) + [int(r) for r in spill[:room]],
+                                    held)
+        raise FitError(f"tree {number}: the last tree does not fit ({self._why})")
 
     # Memory use
 
@@ -254,17 +366,28 @@ class Forest:
             "leaf": (leaves, ecc.word_w(LEAF_W)),
             "slot": (slots, ecc.word_w(layout.slot_w)),
             "vis": (2 * buckets, ecc.word_w(geo.bucket_stages)),
+            "ovf": (len(self.bank), ecc.word_w(layout.slot_w)),
+            "ovf_vis": (2 * len(self.bank), ecc.word_w(1)),
         }
         total = sum(count * width for count, width in words.values())
         return {"words": words, "bits": total, "buckets": buckets,
                 "bytes_per_rule": total / 8 / max(1, len(self.ruleset.rules)),
                 "slots_per_rule": slots / max(1, len(self.ruleset.rules)),
                 "rules_per_tree": [len(t.tree.rules) for t in self.trees],
+                "bank": len(self.bank), "nodes": nodes, "leaves": leaves, "slots": slots,
                 "levels": [t.placement.level_use for t in self.trees]}
 
     # Descriptors
 
-    def descriptors(self, gen):
+    def bank_entries(self):
+        """Overflow entry of every bank rule, from the start of the region."""
+        start = self.geo.bank_span()[0]
+        return {start + k: number for k, number in enumerate(self.bank)}
+
+    def descriptors(self, gen, stale=()):
+        """Descriptors that load the build into generation `gen`. Overflow
+        entries in `stale` may still be visible in `gen` from an earlier
+        build and are hidden."""
         layout, rules = self.ruleset.layout, self.ruleset.rules
         out = []
         for name, index in self.actions.items():
@@ -294,6 +417,15 @@ class Forest:
                 if id(node) in build.placement.lbase:
                     args["lbase"] = build.placement.lbase[id(node)]
                 out.append(Descriptor("NODE_WR", args))
+        entries = self.bank_entries()
+        for index, number in entries.items():
+            rule = rules[number]
+            out.append(Descriptor("OVF_WR", {
+                "index": index, "vis": 1, "gen": gen,
+                "rule": {"id": rule.rule_id, "prio": rule.prio, "fields": rule.fields,
+                         "act": rule.action}}))
+        for index in sorted(set(stale) - set(entries)):
+            out.append(Descriptor("OVF_WR", {"index": index, "vis": 0, "gen": gen}))
         for t in range(self.geo.num_trees):
             root = self.trees[t].placement.root if t < len(self.trees) else None
             out.append(Descriptor("ROOT_WR", {"tree": t, "root": root, "gen": gen}))

@@ -11,6 +11,7 @@ ACTIONS = 8192
 PRIO_W = 16
 RULE_ID_W = 16
 ACTION_IDX_W = 13
+OVF_ENTRIES = 256
 
 
 def prefix_len_w(width):
@@ -97,13 +98,15 @@ class Geometry:
 
     Region None is the whole memory. Regions 0 and 1 are the lower and upper
     halves of every node level, of the leaves and of the buckets, so that one
-    generation can be built while the other one runs.
+    generation can be built while the other one runs. The overflow bank is
+    never split.
     """
     layout: Layout
     num_trees: int = 4
     node_stages: int = 12
     bucket_stages: int = 8
     region: object = None
+    ovf_entries: int = OVF_ENTRIES
 
     @property
     def buckets(self):
@@ -127,5 +130,9 @@ class Geometry:
     def bucket_span(self):
         return self._span(self.buckets)
 
+    def bank_span(self):
+        return self._span(self.ovf_entries)
+
     def with_region(self, region):
-        return Geometry(self.layout, self.num_trees, self.node_stages, self.bucket_stages, region)
+        return Geometry(self.layout, self.num_trees, self.node_stages, self.bucket_stages, region,
+                        self.ovf_entries)

@@ -8,11 +8,12 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cases import write_case, CaseError
+from cases import write_case, write_update_case, UpdateRun, CaseError
 from forest import FitError
-from generate import rule_set
-from layout import LAYOUTS, Geometry
+from generate import rule_set, WELL_KNOWN
+from layout import LAYOUTS, Geometry, RANGE
 from rules import Rule, RuleSet
+from update import UpdateError, Node, LeafRec
 
 
 def changed(ruleset, seed, fraction=0.2):
@@ -37,19 +38,186 @@ def changed(ruleset, seed, fraction=0.2):
     return RuleSet(layout, rules, dict(ruleset.actions))
 
 
+def wildcard(layout, rule_id, prio):
+    fields = [(0, f.max) if f.match == RANGE else (0, 0) for f in layout.fields]
+    return Rule(rule_id, prio, fields, "LOG")
+
+
+def service_rule(layout, rule_id, prio, port):
+    """Any address, TCP where the layout has a protocol, one destination port."""
+    fields = [(0, f.max) if f.match == RANGE else (0, 0) for f in layout.fields]
+    fields[layout.index("DP")] = (port, port)
+    if "proto" in layout.names:
+        fields[layout.index("proto")] = (6, 0xFF)
+    return Rule(rule_id, prio, fields, "PERMIT")
+
+
+def host_rule(layout, rule_id, number):
+    """A /32 destination (the top 32 bits for wider addresses) and nothing
+    else, counting up from 10.1.0.0."""
+    fields = [(0, f.max) if f.match == RANGE else (0, 0) for f in layout.fields]
+    da = layout.fields[layout.index("DA")]
+    fields[layout.index("DA")] = ((0x0A010000 + number) << (da.width - 32), da.width)
+    return Rule(rule_id, 10 + number, fields, "DENY")
+
+
+def depth_one_leaves(root):
+    if not isinstance(root, Node):
+        return []
+    return [c for c in root.children if isinstance(c, LeafRec)]
+
+
+def wildcard_case(args, geometry):
+    """A full-wildcard rule inserted into a loaded table. Rules of one port
+    and any address come first: they are wide in both addresses, so they go
+    to the last tree, whose root leaf splits into a node with leaf children.
+    The wildcard follows them and lands in every leaf of that tree, including
+    the ones that hang from the root and so pass every level after the first
+    as no-ops. A later step deletes it again."""
+    layout = geometry.layout
+    last = geometry.num_trees - 1
+    for count, more in ((60, 6), (30, 6), (16, 6), (8, 6), (0, 6), (0, 0)):
+        for seed in range(args.seed, args.seed + 3):
+            initial = rule_set(layout, "fw", count, seed)
+            prio = initial.rules[len(initial.rules) // 2].prio if initial.rules else 10
+            rule = wildcard(layout, 9000, prio)
+            extra = rule_set(layout, "acl", more, seed + 50).rules
+            services = [("insert", service_rule(layout, 8000 + k, prio + k - 6, port))
+                        for k, port in enumerate(WELL_KNOWN[:2 * geometry.bucket_stages])]
+            steps = [services, [("insert", rule)],
+                     [("insert", Rule(9001 + k, r.prio, r.fields, r.action))
+                      for k, r in enumerate(extra)],
+                     [("delete", 9000)]]
+            held = []
+
+            def watch(step, table):
+                if step == 1:
+                    leaves = depth_one_leaves(table.trees[last].root)
+                    held.extend(leaf for leaf in leaves if 9000 in leaf.rules)
+
+            try:
+                _, outcomes, checked, written = write_update_case(
+                    args.out, "wildcard_push", geometry, initial, steps, args.keys, seed,
+                    [f"{count} firewall-style rules, then rules of one port and any address,",
+                     f"a full-wildcard rule at priority {prio}, {more} more rules, and the",
+                     "wildcard deleted again, one COMMIT each."],
+                    watch)
+            except FitError:
+                break
+            except UpdateError:
+                continue
+            if outcomes[len(services)] == ("tree", last) and held:
+                print(f"wildcard_push: {count} rules, {written} descriptors, {checked} lookups "
+                      f"checked, wildcard in {len(held)} depth-one leaves of tree {last}")
+                return
+    raise CaseError("wildcard_push: no table puts the wildcard beside a depth-one leaf")
+
+
+def insert_delete_case(args, geometry):
+    """Inserts and deletes interleaved over six transactions, deleting rules
+    of the load and rules inserted earlier."""
+    layout = geometry.layout
+    for count, style in ((80, "fw"), (40, "fw"), (20, "acl"), (10, "acl"), (4, "host")):
+        rng = random.Random(f"insert_delete:{args.seed}:{count}")
+        initial = rule_set(layout, "acl", count, args.seed + 5)
+        if style == "host":
+            fresh = [host_rule(layout, 0, n) for n in range(12)]
+        else:
+            fresh = rule_set(layout, style, 6 * max(2, count // 10), args.seed + 6).rules
+        live = [r.rule_id for r in initial.rules]
+        steps, next_id = [], 5000
+        for _ in range(6):
+            step = []
+            for k in range(max(2, count // 10)):
+                template = fresh.pop()
+                step.append(("insert", Rule(next_id, rng.randint(1, 2 * count),
+                                            template.fields, template.action)))
+                live.append(next_id)
+                next_id += 1
+                if k % 2 == 0 and len(live) > 4:
+                    victim = live.pop(rng.randrange(len(live) - 1))
+                    step.append(("delete", victim))
+            steps.append(step)
+        try:
+            _, outcomes, checked, written = write_update_case(
+                args.out, "insert_delete", geometry, initial, steps, args.keys, args.seed,
+                [f"{count} ACL-style rules, then six transactions of interleaved",
+                 f"inserts ({style} rules) and deletes, one COMMIT each."])
+        except (FitError, UpdateError) as err:
+            failure = err
+            continue
+        banked = sum(1 for kind, _ in outcomes if kind != "tree")
+        print(f"insert_delete: {count} rules, {written} descriptors, {checked} lookups checked, "
+              f"{banked} inserts to the bank or a rebuild")
+        return
+    raise failure
+
+
+def bank_case(args, geometry):
+    """Host rules counting up in one subnet. Each split leaves the newest
+    leaf one level lower, so the trees run out of levels, the bank fills and
+    the last tree is rebuilt into its spare half with the bank's rules. A
+    transaction closes right after the rebuild, and one more adds and deletes
+    a few rules on the rebuilt table."""
+    layout = geometry.layout
+    per_tree = 6 * geometry.node_stages
+    batch = max(30, (geometry.num_trees * per_tree + geometry.ovf_entries) // 4)
+    for count in (20, 10, 5, 0):
+        initial = rule_set(layout, "acl", count, args.seed + 7)
+        try:
+            run = UpdateRun(geometry, initial)
+        except FitError as err:
+            failure = err
+            continue
+        transactions, step, number, kind = 0, 0, 0, None
+        try:
+            while transactions < 12 and kind != "rebuild":
+                kind, _ = run.apply("insert", host_rule(layout, 20000 + number, number))
+                number += 1
+                step += 1
+                if kind == "rebuild" or step == batch:
+                    run.commit()
+                    transactions += 1
+                    step = 0
+            if kind != "rebuild":
+                failure = CaseError("bank_rebuild: the bank never filled")
+                continue
+            for k in range(8):
+                run.apply("insert", host_rule(layout, 20000 + number + k, number + k))
+            for k in range(0, number, max(1, number // 8)):
+                run.apply("delete", 20000 + k)
+            run.commit()
+        except UpdateError as err:
+            failure = err
+            continue
+        checked, written = run.write(
+            args.out, "bank_rebuild", args.keys, args.seed,
+            [f"{count} ACL-style rules, then /32 destinations counting up from 10.1.0.0",
+             "until the bank is full and the last tree is rebuilt and swapped, then a",
+             "few inserts and deletes, one COMMIT per transaction."])
+        banked = sum(1 for kind, _ in run.outcomes if kind == "bank")
+        print(f"bank_rebuild: {count} rules and {number + 8} inserts in {transactions + 1} "
+              f"transactions, {banked} to the bank, {written} descriptors, "
+              f"{checked} lookups checked")
+        return
+    raise failure
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--profile", default="ipv4", choices=sorted(LAYOUTS))
     parser.add_argument("--trees", type=int, default=4)
     parser.add_argument("--node-stages", type=int, default=12)
     parser.add_argument("--bucket-stages", type=int, default=8)
+    parser.add_argument("--ovf-entries", type=int, default=0)
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--keys", type=int, default=400)
     args = parser.parse_args()
 
     layout = LAYOUTS[args.profile]
-    geometry = Geometry(layout, args.trees, args.node_stages, args.bucket_stages)
+    geometry = Geometry(layout, args.trees, args.node_stages, args.bucket_stages, None,
+                        args.ovf_entries)
     os.makedirs(args.out, exist_ok=True)
     # Small builds (one tree, few levels, two stages) cannot hold every
     # table, so we halve the rule count until the case fits.
@@ -84,7 +252,11 @@ def main():
         else:
             raise failure
         print(f"update: {count} rules, {written} descriptors, {checked} lookups checked")
-    except (FitError, CaseError) as err:
+
+        wildcard_case(args, geometry)
+        insert_delete_case(args, geometry)
+        bank_case(args, geometry)
+    except (FitError, CaseError, UpdateError) as err:
         print(f"make_cases: {err}", file=sys.stderr)
         return 1
     return 0

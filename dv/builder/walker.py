@@ -4,7 +4,10 @@ linear search it is checked against.
 The walker knows only the descriptor and word layouts of the interface
 specification. It applies every descriptor to a model of the tables, refuses
 what the block would refuse, and flags any shared write to a word that the
-running generation can reach, which a double-buffered build must never do.
+running generation can reach, which a double-buffered build or an update
+must never do. A slot or overflow entry counts as reached only where it is
+visible in that generation, because an invisible word never takes part in a
+lookup.
 """
 
 import numpy as np
@@ -31,6 +34,9 @@ class Walker:
         self.vis = {}       # (tree, gen, bucket)
         self.root = {}      # (tree, gen)
         self.action = {}
+        self.ovf = {}       # index -> slot word
+        self.ovf_vis = {}   # (gen, index) -> bit
+        self.ovf_visible = {}
         self.current = 0
         self.commits = 0
         self.live_words = set()
@@ -45,7 +51,7 @@ class Walker:
         write_a, write_b = bits(head, 12, 1), bits(head, 13, 1)
         stage, index = bits(head, 20, 5), bits(head, 32, 16)
         geo = self.geo
-        per_gen = (opcode in (0x01, 0x03) and write_b) or opcode == 0x04
+        per_gen = (opcode in (0x01, 0x03, 0x05) and write_b) or opcode == 0x04
         if per_gen and gen == self.current:
             raise TableError(f"opcode {opcode:#x} writes live generation {gen}")
         if opcode in (0x01, 0x02, 0x03, 0x04) and tree >= geo.num_trees:
@@ -79,6 +85,17 @@ class Walker:
                 self.vis[(tree, gen, index)] = bits(data_b, 0, geo.bucket_stages)
         elif opcode == 0x04:
             self.root[(tree, gen)] = bits(data_b, 0, 20)
+        elif opcode == 0x05:
+            if not (write_a or write_b):
+                raise TableError("OVF_WR without write flags")
+            if index >= geo.ovf_entries:
+                raise TableError(f"overflow entry {index} out of range")
+            if write_a:
+                self._shared(("ovf", index))
+                self.ovf[index] = bits(data_a, 0, self.layout.slot_w)
+            if write_b:
+                self.ovf_vis[(gen, index)] = bits(data_b, 0, 1)
+                self.ovf_visible.pop(gen, None)
         elif opcode == 0x06:
             if index >= ACTIONS:
                 raise TableError(f"action {index} out of range")
@@ -88,7 +105,7 @@ class Walker:
             self.current ^= 1
             self.commits += 1
             self.live_words = self.reachable(self.current)
-        elif opcode in (0x05, 0x08, 0x09):
+        elif opcode in (0x08, 0x09):
             pass
         else:
             raise TableError(f"unknown opcode {opcode:#x}")
@@ -128,19 +145,26 @@ class Walker:
                     elif kind == 2:
                         self._reach_leaf(tree, gen, bits(base, 17, 13) + n_leaf, words)
                         n_leaf += 1
+        for (vis_gen, index), visible in self.ovf_vis.items():
+            if vis_gen == gen and visible:
+                words.add(("ovf", index))
+                self._reach_action(self.ovf.get(index, 0), words)
         return words
 
     def _reach_leaf(self, tree, gen, index, words):
         words.add(("leaf", tree, index))
         leaf = self.leaf.get((tree, index), 0)
         bucket, mask = bits(leaf, 0, 16), bits(leaf, 16, 16)
+        mask &= self.vis.get((tree, gen, bucket), 0)
         for stage in range(self.geo.bucket_stages):
             if (mask >> stage) & 1:
                 words.add(("slot", tree, stage, bucket))
-                slot = self.slot.get((tree, stage, bucket), 0)
-                off = self.layout.slot_match_w
-                if bits(slot, off + 45, 1):
-                    words.add(("action", bits(slot, off + 32, 13)))
+                self._reach_action(self.slot.get((tree, stage, bucket), 0), words)
+
+    def _reach_action(self, slot, words):
+        off = self.layout.slot_match_w
+        if bits(slot, off + 45, 1):
+            words.add(("action", bits(slot, off + 32, 13)))
 
     # Lookup
 
@@ -222,6 +246,22 @@ class Walker:
                 best = cand
         return best
 
+    def bank_lookup(self, gen, key):
+        """Best (prio, rule_id, action) of the overflow bank, None for a miss."""
+        best = None
+        off = self.layout.slot_match_w
+        if gen not in self.ovf_visible:
+            self.ovf_visible[gen] = sorted(index for (vis_gen, index), bit in self.ovf_vis.items()
+                                           if vis_gen == gen and bit)
+        for index in self.ovf_visible[gen]:
+            slot = self.ovf.get(index, 0)
+            if not bits(slot, off + 45, 1) or not self._slot_match(slot, key):
+                continue
+            cand = (bits(slot, off, 16), bits(slot, off + 16, 16), bits(slot, off + 32, 13))
+            if best is None or cand[:2] < best[:2]:
+                best = cand
+        return best
+
     def lookup(self, key, gen=None):
         """(rule_id, action index) of the best rule, or None for a miss."""
         gen = self.current if gen is None else gen
@@ -230,6 +270,11 @@ class Walker:
             cand = self.tree_lookup(tree, gen, key)
             if cand is not None and (best is None or cand[:2] < best[:2]):
                 best = cand
+
+        # The bank comes after the last tree, so it loses an exact tie
+        cand = self.bank_lookup(gen, key)
+        if cand is not None and (best is None or cand[:2] < best[:2]):
+            best = cand
         return None if best is None else (best[1], best[2])
 
 
