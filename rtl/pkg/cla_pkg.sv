@@ -160,12 +160,21 @@ package cla_pkg;
   localparam int unsigned KEY_LAT = 3;
   localparam int unsigned GEN_LAT = 1;
   localparam int unsigned RES_LAT = 4;
+  localparam int unsigned CTR_LAT = 4;
   localparam int unsigned OUT_LAT = 2;
 
   // Key accepted in cycle t gives its result in cycle t + latency when the FIFO is empty
   function automatic int unsigned latency(input int unsigned node_stages,
                                           input int unsigned bucket_stages);
-    return KEY_LAT + GEN_LAT + tree_lat(node_stages) + bkt_lat(bucket_stages) + RES_LAT + OUT_LAT;
+    return KEY_LAT + GEN_LAT + tree_lat(node_stages) + bkt_lat(bucket_stages) + RES_LAT +
+        CTR_LAT + OUT_LAT;
+  endfunction
+
+  // Cycles from a key's acceptance edge to the edge at which cla_ctr samples
+  // its counter request. The request's copy is the acceptance edge's parity.
+  function automatic int unsigned ctr_lookup_delay(input int unsigned node_stages,
+                                                   input int unsigned bucket_stages);
+    return KEY_LAT + GEN_LAT + tree_lat(node_stages) + bkt_lat(bucket_stages) + RES_LAT;
   endfunction
 
   // Key pipe taps: tap d holds the key d cycles after the cla_gen output
@@ -177,6 +186,35 @@ package cla_pkg;
                                               input int unsigned stage);
     return tree_lat(node_stages) + stage + 1;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table codes of TBL_RD, of the access bus and of the error log
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    TBL_NODE    = 4'd0,
+    TBL_BASE    = 4'd1,
+    TBL_LEAF    = 4'd2,
+    TBL_ROOT    = 4'd3,
+    TBL_SLOT    = 4'd4,
+    TBL_VIS     = 4'd5,
+    TBL_ACTION  = 4'd6,
+    TBL_OVF     = 4'd7,
+    TBL_COUNTER = 4'd8
+  } table_e;
+
+  localparam int unsigned NUM_TABLES = 9;
+  localparam int unsigned SYNDROME_W = 8;
+
+  // Where a lookup met its reported table error: the first uncorrectable or
+  // malformed word, else the first corrected one. The syndrome is that of the
+  // lowest failing segment, zero for a malformed word.
+  typedef struct packed {
+    table_e                table_sel;
+    logic                  gen;
+    logic [LEVEL_W-1:0]    stage;
+    logic [15:0]           index;
+    logic [SYNDROME_W-1:0] syndrome;
+  } err_loc_t;
 
   // ---------------------------------------------------------------------------
   // Lookup metadata carried beside the key
@@ -196,6 +234,7 @@ package cla_pkg;
     logic                error;
     logic                malformed;
     logic                corrected;
+    err_loc_t            loc;
     logic [BUCKET_W-1:0] bucket;
     logic [MASK_W-1:0]   slot_mask;
   } tree_out_t;
@@ -207,6 +246,7 @@ package cla_pkg;
     logic                    error;
     logic                    malformed;
     logic                    corrected;
+    err_loc_t                loc;
     logic [PRIO_W-1:0]       prio;
     logic [RULE_ID_W-1:0]    rule_id;
     logic [ACTION_IDX_W-1:0] action;
@@ -251,19 +291,6 @@ package cla_pkg;
     OP_CTR_RD  = 8'h08,
     OP_TBL_RD  = 8'h09
   } opcode_e;
-
-  // Table codes of TBL_RD and of the access bus
-  typedef enum logic [3:0] {
-    TBL_NODE    = 4'd0,
-    TBL_BASE    = 4'd1,
-    TBL_LEAF    = 4'd2,
-    TBL_ROOT    = 4'd3,
-    TBL_SLOT    = 4'd4,
-    TBL_VIS     = 4'd5,
-    TBL_ACTION  = 4'd6,
-    TBL_OVF     = 4'd7,
-    TBL_COUNTER = 4'd8
-  } table_e;
 
   typedef enum logic [7:0] {
     ST_OK        = 8'h00,
@@ -322,18 +349,39 @@ package cla_pkg;
     logic                write_a;
     logic                read;
     logic                clear;
+    logic                scrub;
     table_e              table_sel;
   } acc_op_t;
 
+  // Counter unit: the stage field selects the copy, or both for a CTR_RD
+  localparam logic [LEVEL_W-1:0] CTR_COPY_A = LEVEL_W'(0);
+  localparam logic [LEVEL_W-1:0] CTR_COPY_B = LEVEL_W'(1);
+  localparam logic [LEVEL_W-1:0] CTR_BOTH = LEVEL_W'(2);
+
   typedef struct packed {
-    logic [DATA_A_W-1:0] data;
-    logic                uncorrectable;
-    logic                corrected;
+    logic [DATA_A_W-1:0]   data;
+    logic [SYNDROME_W-1:0] syndrome;
+    logic                  cancelled;
+    logic                  uncorrectable;
+    logic                  corrected;
   } acc_ret_t;
 
-  // Table unit numbers on the access bus: trees, then bucket units, then actions
+  // Table unit numbers on the access bus: trees, bucket units, actions,
+  // counters, overflow bank
   function automatic int unsigned num_units(input int unsigned num_trees);
+    return 2 * num_trees + 3;
+  endfunction
+
+  function automatic int unsigned action_unit(input int unsigned num_trees);
+    return 2 * num_trees;
+  endfunction
+
+  function automatic int unsigned ctr_unit(input int unsigned num_trees);
     return 2 * num_trees + 1;
+  endfunction
+
+  function automatic int unsigned ovf_unit(input int unsigned num_trees);
+    return 2 * num_trees + 2;
   endfunction
 
   localparam int unsigned UNIT_W = 5;
@@ -375,18 +423,43 @@ package cla_pkg;
     LOG_LOOKUP_ECC    = 8'h10,
     LOG_LOOKUP_BAD    = 8'h11,
     LOG_ACTION_ECC    = 8'h12,
-    LOG_READ_ECC      = 8'h20
+    LOG_LOOKUP_CORR   = 8'h13,
+    LOG_COUNTER_ECC   = 8'h14,
+    LOG_READ_ECC      = 8'h20,
+    LOG_READ_CORR     = 8'h21,
+    LOG_SCRUB_CORR    = 8'h30,
+    LOG_SCRUB_ECC     = 8'h31
   } log_code_e;
 
   typedef struct packed {
-    logic [7:0]         reserved_hi;
+    logic [SYNDROME_W-1:0] syndrome;
     logic [15:0]        desc_index;
     logic [15:0]        index;
-    logic [2:0]         reserved_lo;
+    logic [1:0]         reserved_lo;
+    logic               gen;
     logic [LEVEL_W-1:0] stage;
     table_e             table_sel;
     logic [3:0]         tree;
     log_code_e          code;
   } log_entry_t;
+
+  // One ECC event for the per-table counts
+  typedef struct packed {
+    logic   valid;
+    logic   uncorrectable;
+    table_e table_sel;
+  } ecc_event_t;
+
+  // Outcome of one scrub operation, from cla_gen to the scrubber
+  typedef struct packed {
+    logic [UNIT_W-1:0]     unit;
+    logic                  cancelled;
+    logic                  corrected;
+    logic                  uncorrectable;
+    logic [SYNDROME_W-1:0] syndrome;
+  } scrub_done_t;
+
+  // Overflow readback: the slot word, then the visibility bits of both generations
+  localparam int unsigned OVF_VIS_OFF = SLOT_W;
 
 endpackage
