@@ -1,0 +1,1 @@
+dv/unit/ctr/cla_ctr_tb.sv
