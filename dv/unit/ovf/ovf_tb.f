@@ -1,0 +1,1 @@
+dv/unit/ovf/cla_ovf_tb.sv
