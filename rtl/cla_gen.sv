@@ -1,11 +1,12 @@
 // Flow control and generations
 //
-// We own the key port's ready (result credits, memory clear and forced update
-// slots), stamp every key with the current generation C and count the keys in
-// flight per generation until their results leave. Host operations from the
-// command engine go to the table units one at a time and in order. A write
-// waits for LIVE[N] to reach zero, and a COMMIT waits until every earlier
-// operation has returned, then flips C between two key slots.
+// We own the key port's ready (result credits, memory clear, forced update
+// slots and the counter scrub hold), stamp every key with the current
+// generation C and count the keys in flight per generation until their
+// results leave. Host operations go to the table units one at a time and in
+// order, and scrub operations fill in behind them, at most one per unit. A
+// write waits for LIVE[N] to reach zero, and a COMMIT waits until every
+// earlier host operation has returned, then flips C between two key slots.
 module cla_gen
   import cla_pkg::*;
 #(
@@ -14,34 +15,42 @@ module cla_gen
     parameter int unsigned BUCKET_STAGES = 8,
     localparam int unsigned NUM_UNITS = num_units(NUM_TREES)
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    output logic                     o_key_ready,
-    input  logic                     i_key_accept,
-    input  logic                     i_key_valid,
-    input  logic     [    KEY_W-1:0] i_key,
-    input  meta_t                    i_key_meta,
-    output logic                     o_lk_valid,
-    output logic     [    KEY_W-1:0] o_lk_key,
-    output meta_t                    o_lk_meta,
-    input  logic                     i_leave_valid,
-    input  logic                     i_leave_gen,
-    input  logic                     i_clear_done,
-    input  logic     [         15:0] i_upd_share,
-    input  logic                     i_host_pending,
-    input  logic                     i_op_valid,
-    output logic                     o_op_ready,
-    input  host_op_t                 i_op,
-    output logic                     o_done_valid,
-    output acc_ret_t                 o_done,
-    output logic     [NUM_UNITS-1:0] o_acc_valid,
-    output acc_op_t                  o_acc_op,
-    input  logic     [NUM_UNITS-1:0] i_acc_ready,
-    input  logic     [NUM_UNITS-1:0] i_ret_valid,
-    input  acc_ret_t                 i_ret         [NUM_UNITS],
-    output logic                     o_gen,
-    output logic     [         15:0] o_live0,
-    output logic     [         15:0] o_live1
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    output logic                        o_key_ready,
+    input  logic                        i_key_accept,
+    input  logic                        i_key_valid,
+    input  logic        [    KEY_W-1:0] i_key,
+    input  meta_t                       i_key_meta,
+    output logic                        o_lk_valid,
+    output logic        [    KEY_W-1:0] o_lk_key,
+    output meta_t                       o_lk_meta,
+    input  logic                        i_leave_valid,
+    input  logic                        i_leave_gen,
+    input  logic                        i_clear_done,
+    input  logic        [         15:0] i_upd_share,
+    input  logic                        i_host_pending,
+    input  logic                        i_op_valid,
+    output logic                        o_op_ready,
+    input  host_op_t                    i_op,
+    output logic                        o_done_valid,
+    output acc_ret_t                    o_done,
+    input  logic                        i_scrub_valid,
+    output logic                        o_scrub_ready,
+    input  host_op_t                    i_scrub_op,
+    output logic                        o_scrub_done_valid,
+    output scrub_done_t                 o_scrub_done,
+    input  logic                        i_ctr_scrub_wait,
+    input  logic                        i_ctr_scrub_copy,
+    output logic        [NUM_UNITS-1:0] o_acc_valid,
+    output acc_op_t                     o_acc_op,
+    input  logic        [NUM_UNITS-1:0] i_acc_ready,
+    output logic        [NUM_UNITS-1:0] o_acc_cancel,
+    input  logic        [NUM_UNITS-1:0] i_ret_valid,
+    input  acc_ret_t                    i_ret             [NUM_UNITS],
+    output logic                        o_gen,
+    output logic        [         15:0] o_live0,
+    output logic        [         15:0] o_live1
 );
 
   localparam int unsigned CREDITS = result_fifo_depth(NODE_STAGES, BUCKET_STAGES);
@@ -49,6 +58,7 @@ module cla_gen
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SHARE_W = 16;
+  localparam int unsigned CTR_UNIT = ctr_unit(NUM_TREES);
 
   // Every key accepted in one pass of the credit loop must find a credit
   if (CREDITS < latency(NODE_STAGES, BUCKET_STAGES) + CREDIT_LOOP + 1) begin : g_depth_check
@@ -139,41 +149,85 @@ module cla_gen
   assign o_op_ready = queue_ready_r;
 
   // ---------------------------------------------------------------------------
-  // Dispatch, one operation outstanding at a time
+  // Host dispatch, one operation outstanding at a time
   // ---------------------------------------------------------------------------
-  host_op_t                 head;
-  logic                     head_valid;
-  logic                     head_write;
-  logic                     unit_ready;
-  logic                     live_n_zero;
-  logic                     dispatch;
-  logic     [NUM_UNITS-1:0] head_sel;
-  logic                     outstanding_r;
-  logic     [NUM_UNITS-1:0] outstanding_sel_r;
-  logic                     ret_hit;
-  acc_ret_t                 ret_data;
+  host_op_t                    head;
+  logic                        head_valid;
+  logic                        head_write;
+  logic                        head_go;
+  logic                        unit_ready;
+  logic                        live_n_zero;
+  logic                        dispatch;
+  logic        [NUM_UNITS-1:0] head_sel;
+  logic        [NUM_UNITS-1:0] head_wants;
+  logic                        outstanding_r;
+  logic        [NUM_UNITS-1:0] outstanding_sel_r;
+  logic        [NUM_UNITS-1:0] host_ret;
+  logic                        ret_hit;
+  acc_ret_t                    ret_data;
+
+  // Scrub state per unit: sent and not returned, returned and not reported
+  logic        [NUM_UNITS-1:0] scrub_out_r;
+  logic        [NUM_UNITS-1:0] scrub_held_r;
+  logic        [NUM_UNITS-1:0] cancel_sent_r;
+  logic        [NUM_UNITS-1:0] cancel_nxt;
+  logic        [NUM_UNITS-1:0] scrub_ret;
+  logic        [NUM_UNITS-1:0] scrub_sel;
+  logic                        scrub_dispatch;
+  scrub_done_t                 scrub_record_r    [NUM_UNITS];
 
   always_comb begin
-    for (int u = 0; u < NUM_UNITS; u++) head_sel[u] = head.unit == UNIT_W'(u);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      head_sel[u]  = head.unit == UNIT_W'(u);
+      scrub_sel[u] = i_scrub_op.unit == UNIT_W'(u);
+    end
   end
 
   assign head = queue_r[0];
   assign head_valid = queue_count_r != '0;
   assign head_write = head.op.write_a || head.op.write_b;
-  assign unit_ready = (head_sel & i_acc_ready) != '0;
   assign live_n_zero = live_r[~gen_r] == '0;
 
-  assign dispatch = head_valid && !head.commit && !outstanding_r && unit_ready &&
-      (!head_write || live_n_zero);
+  // The head would go now if its unit were free
+  assign head_go = head_valid && !head.commit && !outstanding_r && (!head_write || live_n_zero);
+  assign head_wants = head_go ? head_sel : '0;
+  assign unit_ready = (head_sel & i_acc_ready & ~scrub_out_r) != '0;
+
+  assign dispatch = head_go && unit_ready;
   assign commit_go = head_valid && head.commit && !outstanding_r;
   assign op_pop = dispatch || commit_go;
 
-  assign o_acc_valid = dispatch ? head_sel : '0;
+  // Scrubs take what the host leaves, one per unit. A unit the head wants is
+  // either busy or taken by the host in this cycle.
+  assign scrub_dispatch = i_scrub_valid && !dispatch &&
+      (scrub_sel & i_acc_ready & ~scrub_out_r & ~scrub_held_r) != '0;
+  assign o_scrub_ready = scrub_dispatch;
 
-  assign o_acc_op = head.op;
+  assign o_acc_valid = dispatch ? head_sel : scrub_dispatch ? scrub_sel : '0;
 
-  // Return of the outstanding operation
-  assign ret_hit = outstanding_r && (i_ret_valid & outstanding_sel_r) != '0;
+  // A scrub carries no data, so the data fields stay on the host op and the
+  // wide data bus gets no multiplexer
+  always_comb begin
+    o_acc_op = head.op;
+    if (!dispatch) begin
+      o_acc_op.inject    = i_scrub_op.op.inject;
+      o_acc_op.index     = i_scrub_op.op.index;
+      o_acc_op.stage     = i_scrub_op.op.stage;
+      o_acc_op.gen       = i_scrub_op.op.gen;
+      o_acc_op.write_b   = i_scrub_op.op.write_b;
+      o_acc_op.write_a   = i_scrub_op.op.write_a;
+      o_acc_op.read      = i_scrub_op.op.read;
+      o_acc_op.clear     = i_scrub_op.op.clear;
+      o_acc_op.scrub     = i_scrub_op.op.scrub;
+      o_acc_op.table_sel = i_scrub_op.op.table_sel;
+    end
+  end
+
+  // Returns: a unit holding a scrub returns the scrub, any other return is
+  // the host op's
+  assign scrub_ret = i_ret_valid & scrub_out_r;
+  assign host_ret  = outstanding_r ? i_ret_valid & outstanding_sel_r & ~scrub_out_r : '0;
+  assign ret_hit   = host_ret != '0;
 
   always_comb begin
     ret_data = '0;
@@ -204,15 +258,74 @@ module cla_gen
   end
 
   // ---------------------------------------------------------------------------
+  // Scrub cancel and report
+  // ---------------------------------------------------------------------------
+  // One cancel per scrub, and none in the cycle its return arrives, so the
+  // registered pulse always meets the scrub it was meant for
+  assign cancel_nxt = scrub_out_r & ~cancel_sent_r & head_wants & ~i_ret_valid;
+
+  logic        [NUM_UNITS-1:0] report_sel;
+  logic                        report_any;
+  scrub_done_t                 report_record;
+
+  // Lowest unit first. The scrubber keeps one scrub per unit and issues one
+  // per cycle, so a waiting report is passed over only a bounded number of times.
+  always_comb begin
+    report_sel    = '0;
+    report_any    = 1'b0;
+    report_record = '0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (scrub_held_r[u] && !report_any) begin
+        report_sel[u] = 1'b1;
+        report_any    = 1'b1;
+        report_record = scrub_record_r[u];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_out_r        <= '0;
+      scrub_held_r       <= '0;
+      cancel_sent_r      <= '0;
+      o_acc_cancel       <= '0;
+      o_scrub_done_valid <= 1'b0;
+    end else begin
+      scrub_out_r        <= (scrub_out_r & ~scrub_ret) | (scrub_dispatch ? scrub_sel : '0);
+      scrub_held_r       <= (scrub_held_r & ~report_sel) | scrub_ret;
+      cancel_sent_r      <= (cancel_sent_r | cancel_nxt) & ~scrub_ret;
+      o_acc_cancel       <= cancel_nxt;
+      o_scrub_done_valid <= report_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (scrub_ret[u]) begin
+        scrub_record_r[u].unit          <= UNIT_W'(u);
+        scrub_record_r[u].cancelled     <= i_ret[u].cancelled;
+        scrub_record_r[u].corrected     <= i_ret[u].corrected;
+        scrub_record_r[u].uncorrectable <= i_ret[u].uncorrectable;
+        scrub_record_r[u].syndrome      <= i_ret[u].syndrome;
+      end
+    end
+    o_scrub_done <= report_record;
+  end
+
+  // ---------------------------------------------------------------------------
   // Credits, forced share and key ready
   // ---------------------------------------------------------------------------
   logic [CREDIT_W-1:0] credits_r;
   logic [CREDIT_W-1:0] credits_nxt;
   logic                waiting;
+  logic                ctr_waiting;
   logic [ SHARE_W-1:0] share_count_r;
   logic [ SHARE_W-1:0] share_last_r;
   logic                share_on_r;
   logic                force_nxt;
+  logic                force_second_r;
+  logic                parity_r;
+  logic                parity_hold;
   logic                ready_r;
 
   assign credits_nxt = credits_r - CREDIT_W'(i_key_accept) + CREDIT_W'(i_leave_valid);
@@ -221,20 +334,43 @@ module cla_gen
   // during a wait takes effect at once
   assign force_nxt = waiting && share_on_r && share_count_r >= share_last_r;
 
+  // A counter op needs a free slot of each copy, so its forced slot is two
+  // adjacent key slots. Both queue entries count: a slot takes about
+  // ctr_lookup_delay cycles to reach the counters, so pairs made while the op
+  // still queues behind another are the ones it will use.
+  always_comb begin
+    ctr_waiting = outstanding_r && outstanding_sel_r[CTR_UNIT];
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (32'(queue_count_r) > i && !queue_r[i].commit && queue_r[i].unit == UNIT_W'(CTR_UNIT)) begin
+        ctr_waiting = 1'b1;
+      end
+    end
+  end
+
+  // parity_r is the parity of the coming edge, counted from edge 0, the
+  // first edge that samples i_rst_n high. A key accepted at an even edge
+  // counts in copy A. A counter scrub waiting for copy p turns a natural gap
+  // at the other parity into a pair by closing the port for the next edge.
+  assign parity_hold = i_ctr_scrub_wait && i_ctr_scrub_copy != parity_r && !i_key_accept;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credits_r     <= CREDIT_W'(CREDITS);
-      share_count_r <= '0;
-      share_last_r  <= '0;
-      share_on_r    <= 1'b0;
-      ready_r       <= 1'b0;
+      credits_r      <= CREDIT_W'(CREDITS);
+      share_count_r  <= '0;
+      share_last_r   <= '0;
+      share_on_r     <= 1'b0;
+      force_second_r <= 1'b0;
+      parity_r       <= 1'b0;
+      ready_r        <= 1'b0;
     end else begin
-      credits_r    <= credits_nxt;
-      share_last_r <= i_upd_share - 1'b1;
-      share_on_r   <= i_upd_share != '0;
+      credits_r      <= credits_nxt;
+      share_last_r   <= i_upd_share - 1'b1;
+      share_on_r     <= i_upd_share != '0;
+      force_second_r <= force_nxt && ctr_waiting;
+      parity_r       <= ~parity_r;
       if (!waiting || !share_on_r || force_nxt) share_count_r <= '0;
       else share_count_r <= share_count_r + 1'b1;
-      ready_r <= i_clear_done && credits_nxt != '0 && !force_nxt;
+      ready_r <= i_clear_done && credits_nxt != '0 && !force_nxt && !force_second_r && !parity_hold;
     end
   end
 
@@ -249,7 +385,7 @@ module cla_gen
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Write interlock
+  // Write interlock, host writes only
   a_interlock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dispatch && head_write |-> live_r[~gen_r] == '0);
@@ -294,12 +430,72 @@ module cla_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid && !head.commit |-> 32'(head.unit) < NUM_UNITS);
 
+  a_host_not_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && !head.commit |-> !head.op.scrub);
+
+  // Every return belongs to the host op or to a scrub in that unit
   a_ret_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ret_valid == '0 || (outstanding_r && i_ret_valid == outstanding_sel_r));
+      (i_ret_valid & ~scrub_out_r & ~(outstanding_r ? outstanding_sel_r : '0)) == '0);
+
+  a_host_ret_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_ret));
+
+  a_host_not_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_hit |-> !ret_data.cancelled);
 
   a_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);
+
+  // Scrub port: a read-only op for a unit of this build, held until taken
+  a_scrub_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_valid |-> i_scrub_op.op.scrub && !i_scrub_op.op.write_a &&
+      !i_scrub_op.op.write_b && !i_scrub_op.commit && 32'(i_scrub_op.unit) < NUM_UNITS);
+
+  a_scrub_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_valid && !o_scrub_ready |=> i_scrub_valid && $stable(
+      i_scrub_op
+  ));
+
+  a_scrub_behind_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_dispatch |-> !dispatch);
+
+  a_scrub_one_per_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_dispatch |-> (scrub_sel & (scrub_out_r | scrub_held_r)) == '0);
+
+  a_scrub_not_head_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_dispatch |-> (scrub_sel & head_wants) == '0);
+
+  a_host_not_on_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dispatch |-> (head_sel & scrub_out_r) == '0);
+
+  a_cancel_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_acc_cancel & ~scrub_out_r) == '0);
+
+  a_report_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_any |-> (report_sel & scrub_held_r) == report_sel && $onehot(
+      report_sel
+  ));
+
+  a_scrub_out_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (scrub_out_r & scrub_held_r) == '0);
+
+  // The held slot has the parity of the copy the scrub waits for
+  a_parity_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parity_hold |=> !ready_r && parity_r == $past(
+      i_ctr_scrub_copy
+  ));
+
+  a_second_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) force_second_r |-> !ready_r);
 
   // In-order done: one completion per op, none ahead of its op
   int unsigned ops_taken;
@@ -327,6 +523,11 @@ module cla_gen
   f_interlock :
   assert property (@(posedge i_clk) !i_rst_n || !(dispatch && head_write) || live_n_zero);
 
+  // No write of generation g's storage while keys of g are in flight
+  f_gen_storage :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !(dispatch && head.op.write_b) || live_r[head.op.gen] == '0);
+
   f_commit_idle :
   assert property (@(posedge i_clk) !i_rst_n || !commit_go || !outstanding_r);
 
@@ -342,6 +543,13 @@ module cla_gen
 
   f_one_outstanding :
   assert property (@(posedge i_clk) !i_rst_n || !dispatch || !outstanding_r);
+
+  f_scrub_behind_host :
+  assert property (@(posedge i_clk) !i_rst_n || !(dispatch && scrub_dispatch));
+
+  f_scrub_one_per_unit :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !scrub_dispatch || (scrub_sel & (scrub_out_r | scrub_held_r)) == '0);
 `endif
 
 endmodule

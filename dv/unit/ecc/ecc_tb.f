@@ -1,0 +1,1 @@
+dv/unit/ecc/cla_ecc_tb.sv
