@@ -78,7 +78,8 @@ module cla_upd
     output logic                         o_read_corr,
     output logic                         o_read_uncorr,
     output logic                         o_log_valid,
-    output log_entry_t                   o_log
+    output log_entry_t                   o_log,
+    output ecc_event_t                   o_event
 );
 
   localparam int unsigned FETCH_SLOTS = 4;
@@ -103,6 +104,7 @@ module cla_upd
   cpl_t                         alloc_cpl;
   logic                         alloc_wait;
   logic                         alloc_rdbk;
+  logic                         alloc_read;
   logic       [           63:0] alloc_rdbk_addr;
   log_entry_t                   alloc_log;
   logic                         commit_done;
@@ -158,7 +160,8 @@ module cla_upd
   cla_upd_exec #(
       .NUM_TREES    (NUM_TREES),
       .NODE_STAGES  (NODE_STAGES),
-      .BUCKET_STAGES(BUCKET_STAGES)
+      .BUCKET_STAGES(BUCKET_STAGES),
+      .OVF_ENTRIES  (OVF_ENTRIES)
   ) u_exec (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -187,6 +190,7 @@ module cla_upd
       .o_alloc_cpl      (alloc_cpl),
       .o_alloc_wait     (alloc_wait),
       .o_alloc_rdbk     (alloc_rdbk),
+      .o_alloc_read     (alloc_read),
       .o_alloc_rdbk_addr(alloc_rdbk_addr),
       .o_alloc_log      (alloc_log),
       .i_cpl_err        (cpl_err),
@@ -220,6 +224,7 @@ module cla_upd
       .i_alloc_cpl      (alloc_cpl),
       .i_alloc_wait     (alloc_wait),
       .i_alloc_rdbk     (alloc_rdbk),
+      .i_alloc_read     (alloc_read),
       .i_alloc_rdbk_addr(alloc_rdbk_addr),
       .i_alloc_log      (alloc_log),
       .i_done_valid     (i_done_valid),
@@ -252,6 +257,7 @@ module cla_upd
       .o_read_uncorr    (o_read_uncorr),
       .o_ecc_log_valid  (log_event[LOG_ECC]),
       .o_ecc_log        (log_event_entry[LOG_ECC]),
+      .o_event          (o_event),
       .o_axi_log_valid  (log_event[LOG_AXI]),
       .o_axi_log        (log_event_entry[LOG_AXI]),
       .o_busy           (cpl_busy)

@@ -24,6 +24,7 @@ module cla_upd_cpl
     input  cpl_t                         i_alloc_cpl,
     input  logic                         i_alloc_wait,
     input  logic                         i_alloc_rdbk,
+    input  logic                         i_alloc_read,
     input  logic       [           63:0] i_alloc_rdbk_addr,
     input  log_entry_t                   i_alloc_log,
     // Op results from cla_gen, in op order
@@ -63,6 +64,7 @@ module cla_upd_cpl
     output logic                         o_read_uncorr,
     output logic                         o_ecc_log_valid,
     output log_entry_t                   o_ecc_log,
+    output ecc_event_t                   o_event,
     output logic                         o_axi_log_valid,
     output log_entry_t                   o_axi_log,
     output logic                         o_busy
@@ -100,7 +102,8 @@ module cla_upd_cpl
       TBL_SLOT:   width = SLOT_W;
       TBL_VIS:    width = VIS_W;
       TBL_ACTION: width = ACTION_W;
-      default:    width = DATA_A_W;
+      TBL_OVF:    width = SLOT_W + 2;
+      default:    width = COUNTER_W;
     endcase
     for (int unsigned b = 0; b < DATA_A_W; b++) read_mask[b] = b < width;
   endfunction
@@ -115,6 +118,7 @@ module cla_upd_cpl
   logic       [  BURST_W-1:0] entry_bursts_r   [ENTRIES];
   logic       [  ENTRIES-1:0] entry_ready_r;
   logic       [  ENTRIES-1:0] entry_rdbk_r;
+  logic       [  ENTRIES-1:0] entry_read_r;
   logic       [  ENTRIES-1:0] entry_cpl_sent_r;
   logic       [  ENTRIES-1:0] entry_acked_r;
   logic       [  ENTRIES-1:0] entry_bad_r;
@@ -228,6 +232,7 @@ module cla_upd_cpl
       wait_count_r     <= '0;
       entry_ready_r    <= '0;
       entry_rdbk_r     <= '0;
+      entry_read_r     <= '0;
       entry_cpl_sent_r <= '0;
       entry_acked_r    <= '0;
       entry_bad_r      <= '0;
@@ -264,6 +269,7 @@ module cla_upd_cpl
         tail_r                   <= tail_r + 1'b1;
         entry_ready_r[tail_r]    <= !i_alloc_wait;
         entry_rdbk_r[tail_r]     <= i_alloc_rdbk;
+        entry_read_r[tail_r]     <= i_alloc_read;
         entry_cpl_sent_r[tail_r] <= 1'b0;
         entry_acked_r[tail_r]    <= 1'b0;
         entry_bad_r[tail_r]      <= 1'b0;
@@ -398,8 +404,17 @@ module cla_upd_cpl
     end
     if (i_done_valid && entry_rdbk_r[done_entry]) begin
       entry_data_r[done_entry] <= i_done.data & read_mask(entry_log_r[done_entry].table_sel);
+    end
+    if (i_done_valid && entry_read_r[done_entry]) begin
       entry_cpl_r[done_entry].ecc_corrected <= i_done.corrected && !i_done.uncorrectable;
       entry_cpl_r[done_entry].ecc_uncorrectable <= i_done.uncorrectable;
+    end
+
+    // The counter sum stays in the kept completion, so a failed completion
+    // write never repeats the read or the clear
+    if (i_done_valid && entry_cpl_r[done_entry].opcode == OP_CTR_RD) begin
+      entry_cpl_r[done_entry].packets <= i_done.data[PKT_CNT_W-1:0];
+      entry_cpl_r[done_entry].bytes   <= i_done.data[COUNTER_W-1:PKT_CNT_W];
     end
   end
 
@@ -433,11 +448,23 @@ module cla_upd_cpl
 
   // Op results
   assign o_commit_done = i_done_valid && entry_cpl_r[done_entry].opcode == OP_COMMIT;
-  assign o_read_corr     = i_done_valid && entry_rdbk_r[done_entry] && i_done.corrected &&
+  assign o_read_corr = i_done_valid && entry_read_r[done_entry] && i_done.corrected &&
       !i_done.uncorrectable;
-  assign o_read_uncorr = i_done_valid && entry_rdbk_r[done_entry] && i_done.uncorrectable;
-  assign o_ecc_log_valid = o_read_uncorr;
-  assign o_ecc_log = entry_log_r[done_entry];
+  assign o_read_uncorr = i_done_valid && entry_read_r[done_entry] && i_done.uncorrectable;
+  assign o_ecc_log_valid = o_read_corr || o_read_uncorr;
+
+  always_comb begin
+    o_ecc_log          = entry_log_r[done_entry];
+    o_ecc_log.code     = o_read_uncorr ? LOG_READ_ECC : LOG_READ_CORR;
+    o_ecc_log.syndrome = i_done.syndrome;
+  end
+
+  always_comb begin
+    o_event               = '0;
+    o_event.valid         = o_ecc_log_valid;
+    o_event.uncorrectable = o_read_uncorr;
+    o_event.table_sel     = entry_log_r[done_entry].table_sel;
+  end
 
   // Status
   assign o_cpl_inc = retire;
@@ -452,6 +479,13 @@ module cla_upd_cpl
 
   a_no_alloc_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_room);
+
+  a_rdbk_is_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc && i_alloc_rdbk |-> i_alloc_read);
+
+  // Host operations are never cancelled, only scrubs
+  a_done_not_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> !i_done.cancelled);
 
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> wait_count_r != '0);

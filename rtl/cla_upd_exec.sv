@@ -11,7 +11,8 @@ module cla_upd_exec
 #(
     parameter int unsigned NUM_TREES     = 4,
     parameter int unsigned NODE_STAGES   = 12,
-    parameter int unsigned BUCKET_STAGES = 8
+    parameter int unsigned BUCKET_STAGES = 8,
+    parameter int unsigned OVF_ENTRIES   = 256
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -43,6 +44,7 @@ module cla_upd_exec
     output cpl_t                      o_alloc_cpl,
     output logic                      o_alloc_wait,
     output logic                      o_alloc_rdbk,
+    output logic                      o_alloc_read,
     output logic       [        63:0] o_alloc_rdbk_addr,
     output log_entry_t                o_alloc_log,
     input  logic                      i_cpl_err,
@@ -62,6 +64,9 @@ module cla_upd_exec
 );
 
   localparam int unsigned TREE_UNIT_W = UNIT_W;
+  localparam logic [UNIT_W-1:0] ACTION_UNIT = UNIT_W'(action_unit(NUM_TREES));
+  localparam logic [UNIT_W-1:0] CTR_UNIT = UNIT_W'(ctr_unit(NUM_TREES));
+  localparam logic [UNIT_W-1:0] OVF_UNIT = UNIT_W'(ovf_unit(NUM_TREES));
   localparam int unsigned BUCKETS = buckets(NUM_TREES, BUCKET_STAGES);
   localparam int unsigned LEVELS = 1 << LEVEL_W;
   localparam int unsigned PENDING_W = 3;
@@ -98,6 +103,7 @@ module cla_upd_exec
   logic                      is_commit_r;
   logic                      to_gen_r;
   logic                      takes_inject_r;
+  logic                      is_read_r;
   host_op_t                  op_r;
   table_e                    log_table_r;
 
@@ -109,18 +115,19 @@ module cla_upd_exec
 
   // Decode of the loaded descriptor
   logic                      known;
-  logic                      not_built;
   logic                      tree_bad;
   logic                      level_bad;
   logic                      leaf_bad;
   logic                      bucket_stage_bad;
   logic                      bucket_bad;
   logic                      action_bad;
+  logic                      ovf_bad;
+  logic                      copy_bad;
   logic                      no_word;
+  logic                      per_gen_table;
   logic                      range_bad;
-  logic      [          4:0] tree_unit;
-  logic      [          4:0] bucket_unit;
-  logic      [          4:0] action_unit;
+  logic      [   UNIT_W-1:0] tree_unit;
+  logic      [   UNIT_W-1:0] bucket_unit;
   host_op_t                  op_build;
   table_e                    log_table;
 
@@ -141,10 +148,20 @@ module cla_upd_exec
   assign bucket_stage_bad = 32'(hdr_r.stage) >= BUCKET_STAGES;
   assign bucket_bad = 32'(hdr_r.index) >= BUCKETS;
   assign action_bad = 32'(hdr_r.index) >= ACTIONS;
-  assign no_word = !hdr_r.write_a && !hdr_r.write_b;
 
+  // Without a bank every overflow address is out of range
+  if (OVF_ENTRIES == 0) begin : g_no_bank
+    assign ovf_bad = 1'b1;
+  end else begin : g_bank
+    assign ovf_bad = 32'(hdr_r.index) >= OVF_ENTRIES;
+  end
+
+  assign copy_bad = hdr_r.stage != CTR_COPY_A && hdr_r.stage != CTR_COPY_B;
+  assign no_word = !hdr_r.write_a && !hdr_r.write_b;
+  assign per_gen_table = log_table_r inside {TBL_BASE, TBL_ROOT, TBL_VIS};
+
+  // Counters share the action index range
   always_comb begin
-    not_built = 1'b0;
     range_bad = 1'b0;
     case (hdr_r.opcode)
       OP_NODE_WR: range_bad = tree_bad || level_bad || no_word;
@@ -152,19 +169,20 @@ module cla_upd_exec
       OP_RULE_WR:
       range_bad = tree_bad || (hdr_r.write_a && bucket_stage_bad) || bucket_bad || no_word;
       OP_ROOT_WR: range_bad = tree_bad;
-      OP_OVF_WR: not_built = 1'b1;
+      OP_OVF_WR: range_bad = ovf_bad || no_word;
       OP_ACT_WR: range_bad = action_bad;
-      OP_CTR_RD: not_built = 1'b1;
+      OP_CTR_RD: range_bad = action_bad;
       OP_TBL_RD: begin
         case (hdr_r.table_sel)
-          TBL_NODE, TBL_BASE:   range_bad = tree_bad || level_bad;
-          TBL_LEAF:             range_bad = tree_bad || leaf_bad;
-          TBL_ROOT:             range_bad = tree_bad;
-          TBL_SLOT:             range_bad = tree_bad || bucket_stage_bad || bucket_bad;
-          TBL_VIS:              range_bad = tree_bad || bucket_bad;
-          TBL_ACTION:           range_bad = action_bad;
-          TBL_OVF, TBL_COUNTER: not_built = 1'b1;
-          default:              range_bad = 1'b1;
+          TBL_NODE, TBL_BASE: range_bad = tree_bad || level_bad;
+          TBL_LEAF:           range_bad = tree_bad || leaf_bad;
+          TBL_ROOT:           range_bad = tree_bad;
+          TBL_SLOT:           range_bad = tree_bad || bucket_stage_bad || bucket_bad;
+          TBL_VIS:            range_bad = tree_bad || bucket_bad;
+          TBL_ACTION:         range_bad = action_bad;
+          TBL_OVF:            range_bad = ovf_bad;
+          TBL_COUNTER:        range_bad = action_bad || copy_bad;
+          default:            range_bad = 1'b1;
         endcase
         range_bad = range_bad || hdr_r.rdbk_addr[3:0] != '0;
       end
@@ -173,9 +191,8 @@ module cla_upd_exec
   end
 
   // Unit numbers and the op
-  assign tree_unit   = 5'(hdr_r.tree);
-  assign bucket_unit = 5'(NUM_TREES) + 5'(hdr_r.tree);
-  assign action_unit = 5'(2 * NUM_TREES);
+  assign tree_unit   = UNIT_W'(hdr_r.tree);
+  assign bucket_unit = UNIT_W'(NUM_TREES) + UNIT_W'(hdr_r.tree);
 
   always_comb begin
     op_build              = '0;
@@ -212,9 +229,15 @@ module cla_upd_exec
         op_build.op.write_b   = 1'b1;
         log_table             = TBL_ROOT;
       end
-      OP_OVF_WR: log_table = TBL_OVF;
+      OP_OVF_WR: begin
+        op_build.unit         = OVF_UNIT;
+        op_build.op.table_sel = TBL_OVF;
+        op_build.op.write_a   = hdr_r.write_a;
+        op_build.op.write_b   = hdr_r.write_b;
+        log_table             = TBL_OVF;
+      end
       OP_ACT_WR: begin
-        op_build.unit         = action_unit;
+        op_build.unit         = ACTION_UNIT;
         op_build.op.table_sel = TBL_ACTION;
         op_build.op.write_a   = 1'b1;
         log_table             = TBL_ACTION;
@@ -223,8 +246,12 @@ module cla_upd_exec
         op_build.commit = 1'b1;
       end
       OP_CTR_RD: begin
-        op_build.op.clear = hdr_r.clear;
-        log_table         = TBL_COUNTER;
+        op_build.unit         = CTR_UNIT;
+        op_build.op.table_sel = TBL_COUNTER;
+        op_build.op.stage     = CTR_BOTH;
+        op_build.op.read      = 1'b1;
+        op_build.op.clear     = hdr_r.clear;
+        log_table             = TBL_COUNTER;
       end
       OP_TBL_RD: begin
         op_build.op.table_sel = hdr_r.table_sel;
@@ -232,11 +259,13 @@ module cla_upd_exec
         log_table             = hdr_r.table_sel;
         case (hdr_r.table_sel)
           TBL_SLOT, TBL_VIS: op_build.unit = bucket_unit;
-          TBL_ACTION:        op_build.unit = action_unit;
+          TBL_ACTION:        op_build.unit = ACTION_UNIT;
+          TBL_OVF:           op_build.unit = OVF_UNIT;
+          TBL_COUNTER:       op_build.unit = CTR_UNIT;
           default:           op_build.unit = tree_unit;
         endcase
       end
-      default:   ;
+      default: ;
     endcase
   end
 
@@ -318,19 +347,19 @@ module cla_upd_exec
     if (state_r == S_CHECK) begin
       if (!known) begin
         static_status_r <= ST_OPCODE;
-      end else if (not_built) begin
-        static_status_r <= ST_NOT_BUILT;
       end else if (range_bad) begin
         static_status_r <= ST_RANGE;
       end else begin
         static_status_r <= ST_OK;
       end
-      per_gen_r <= (hdr_r.opcode inside {OP_NODE_WR, OP_RULE_WR} && hdr_r.write_b) ||
+      per_gen_r <= (hdr_r.opcode inside {OP_NODE_WR, OP_RULE_WR, OP_OVF_WR} && hdr_r.write_b) ||
           hdr_r.opcode == OP_ROOT_WR;
       is_commit_r <= hdr_r.opcode == OP_COMMIT;
-      to_gen_r <= hdr_r.opcode inside {OP_NODE_WR, OP_LEAF_WR, OP_RULE_WR, OP_ROOT_WR, OP_ACT_WR,
-                                       OP_COMMIT, OP_TBL_RD};
-      takes_inject_r <= hdr_r.opcode inside {OP_NODE_WR, OP_LEAF_WR, OP_RULE_WR, OP_ACT_WR};
+      to_gen_r <= hdr_r.opcode inside {OP_NODE_WR, OP_LEAF_WR, OP_RULE_WR, OP_ROOT_WR, OP_OVF_WR,
+                                       OP_ACT_WR, OP_COMMIT, OP_CTR_RD, OP_TBL_RD};
+      takes_inject_r <= hdr_r.opcode inside {OP_NODE_WR, OP_LEAF_WR, OP_RULE_WR, OP_ROOT_WR,
+                                             OP_OVF_WR, OP_ACT_WR, OP_CTR_RD};
+      is_read_r <= hdr_r.opcode inside {OP_CTR_RD, OP_TBL_RD};
       op_r <= op_build;
       log_table_r <= log_table;
     end
@@ -359,7 +388,8 @@ module cla_upd_exec
     o_alloc_log.code       = LOG_READ_ECC;
     o_alloc_log.tree       = 4'(hdr_r.tree);
     o_alloc_log.table_sel  = log_table_r;
-    o_alloc_log.stage      = hdr_r.stage;
+    o_alloc_log.stage      = hdr_r.opcode == OP_CTR_RD ? CTR_BOTH : hdr_r.stage;
+    o_alloc_log.gen        = per_gen_table && hdr_r.gen;
     o_alloc_log.index      = hdr_r.index;
     o_alloc_log.desc_index = index_r;
   end
@@ -367,6 +397,7 @@ module cla_upd_exec
   assign o_alloc = execute;
   assign o_alloc_wait = status == ST_OK && to_gen_r;
   assign o_alloc_rdbk = status == ST_OK && hdr_r.opcode == OP_TBL_RD;
+  assign o_alloc_read = status == ST_OK && is_read_r;
   assign o_alloc_rdbk_addr = hdr_r.rdbk_addr;
   assign o_restart = halted_r && resume_pending_r && !i_cpl_err &&
       (!i_cpl_err_state || i_cpl_quiet);
@@ -399,7 +430,7 @@ module cla_upd_exec
   if (NODE_STAGES < 4 || NODE_STAGES > MAX_NODE_STAGES || NODE_STAGES > LEVELS) begin : g_bad_levels
     $error("cla_upd_exec: NODE_STAGES out of range");
   end
-  if (TREE_UNIT_W < $clog2(2 * NUM_TREES + 1)) begin : g_bad_unit
+  if (TREE_UNIT_W < $clog2(num_units(NUM_TREES))) begin : g_bad_unit
     $error("cla_upd_exec: unit number too narrow");
   end
 

@@ -1,25 +1,34 @@
 // Unit testbench of the command engine with its registers
 //
 // cla_upd and cla_csr run against an AXI4 memory model with error injection
-// and a model of cla_gen's op port that keeps its own copy of the tables.
-// Expected statuses, ops and completions come from the reference functions
-// below, written from the interface specification. +TEST picks one test
-// (the "upd_" prefix is optional) or "all".
+// and a model of cla_gen's op port that keeps its own copy of the tables and
+// counters. Expected statuses, ops and completions come from the reference
+// functions below, written from the interface specification. +TEST picks one
+// test (the "upd_" prefix is optional) or "all".
+//
+// The register accesses, descriptor posting and completion checks run in one
+// host process that the tests call through small request tasks. Verilator
+// inlines every task at each call site, and a test body that called the
+// large tasks directly became one C++ function of about 190,000 lines.
 `timescale 1ns / 1ps
 
-module cla_upd_tb;
+module cla_upd_tb #(
+    parameter int unsigned NUM_TREES     = 4,
+    parameter int unsigned NODE_STAGES   = 12,
+    parameter int unsigned BUCKET_STAGES = 8,
+    parameter int unsigned OVF_ENTRIES   = 256
+);
   import cla_pkg::*;
   import cla_layout_pkg::*;
 
-  localparam int unsigned NUM_TREES = 4;
-  localparam int unsigned NODE_STAGES = 12;
-  localparam int unsigned BUCKET_STAGES = 8;
-  localparam int unsigned OVF_ENTRIES = 256;
   localparam longint unsigned CMD_BASE = 64'h0000_0001_0000_0000;
   localparam longint unsigned CPL_BASE = 64'h0000_0002_0000_0100;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
+  localparam int unsigned CTR_UNIT_NUM = ctr_unit(NUM_TREES);
+  localparam int unsigned OVF_UNIT_NUM = ovf_unit(NUM_TREES);
+  localparam int unsigned ACTION_UNIT_NUM = action_unit(NUM_TREES);
 
   logic clk;
   logic rst_n;
@@ -73,6 +82,7 @@ module cla_upd_tb;
   logic [7:0] halt_code;
   logic [127:0] saved_cpl;
   log_entry_t log_upd;
+  ecc_event_t event_read;
 
   cla_upd #(
       .NUM_TREES    (NUM_TREES),
@@ -141,15 +151,18 @@ module cla_upd_tb;
       .o_read_corr   (read_corr),
       .o_read_uncorr (read_uncorr),
       .o_log_valid   (log_upd_valid),
-      .o_log         (log_upd)
+      .o_log         (log_upd),
+      .o_event       (event_read)
   );
 
-  // Lookup-side outputs are not used here
+  // Lookup-side and scrubber outputs are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   profile_t [NUM_PROFILES-1:0] profile;
   logic [ACTION_IDX_W-1:0] default_action, fail_counter;
   logic [ACTION_W-1:0] fail_action;
   logic [15:0] upd_share;
+  logic scrub_enable;
+  logic [15:0] scrub_interval;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cla_csr #(
@@ -159,65 +172,74 @@ module cla_upd_tb;
       .OVF_ENTRIES  (OVF_ENTRIES),
       .PROFILE_CODE (1)
   ) dut_csr (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_csr_awvalid   (csr_awvalid),
-      .o_csr_awready   (csr_awready),
-      .i_csr_awaddr    (csr_awaddr),
-      .i_csr_wvalid    (csr_wvalid),
-      .o_csr_wready    (csr_wready),
-      .i_csr_wdata     (csr_wdata),
-      .i_csr_wstrb     (csr_wstrb),
-      .o_csr_bvalid    (csr_bvalid),
-      .i_csr_bready    (csr_bready),
-      .o_csr_bresp     (csr_bresp),
-      .i_csr_arvalid   (csr_arvalid),
-      .o_csr_arready   (csr_arready),
-      .i_csr_araddr    (csr_araddr),
-      .o_csr_rvalid    (csr_rvalid),
-      .i_csr_rready    (csr_rready),
-      .o_csr_rdata     (csr_rdata),
-      .o_csr_rresp     (csr_rresp),
-      .o_irq           (irq),
-      .o_profile       (profile),
-      .o_default_action(default_action),
-      .o_fail_action   (fail_action),
-      .o_fail_counter  (fail_counter),
-      .o_upd_share     (upd_share),
-      .i_clear_done    (clear_done),
-      .i_gen           (gen_c),
-      .i_live0         (16'h0),
-      .i_live1         (16'h0),
-      .i_stat_lookup   (1'b0),
-      .i_stat_hit      (1'b0),
-      .i_stat_miss     (1'b0),
-      .i_stat_corr     (1'b0),
-      .i_stat_uncorr   (1'b0),
-      .i_log_res_valid (1'b0),
-      .i_log_res       ('0),
-      .o_ring_en       (ring_en),
-      .o_resume        (resume),
-      .o_cmd_base      (cmd_base),
-      .o_cmd_size      (cmd_size),
-      .o_cmd_prod      (cmd_prod),
-      .o_cmd_cons      (cmd_cons),
-      .o_cpl_base      (cpl_base),
-      .o_cpl_size      (cpl_size),
-      .o_cpl_prod      (cpl_prod),
-      .o_cpl_cons      (cpl_cons),
-      .o_ecc_inject    (ecc_inject),
-      .i_inject_clear  (inject_clear),
-      .i_cmd_cons_inc  (cmd_cons_inc),
-      .i_cpl_prod_inc  (cpl_prod_inc),
-      .i_halt          (halt),
-      .i_halted        (halted),
-      .i_halt_code     (halt_code),
-      .i_busy          (busy),
-      .i_saved_cpl     (saved_cpl),
-      .i_read_corr     (read_corr),
-      .i_read_uncorr   (read_uncorr),
-      .i_log_upd_valid (log_upd_valid),
-      .i_log_upd       (log_upd)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_csr_awvalid    (csr_awvalid),
+      .o_csr_awready    (csr_awready),
+      .i_csr_awaddr     (csr_awaddr),
+      .i_csr_wvalid     (csr_wvalid),
+      .o_csr_wready     (csr_wready),
+      .i_csr_wdata      (csr_wdata),
+      .i_csr_wstrb      (csr_wstrb),
+      .o_csr_bvalid     (csr_bvalid),
+      .i_csr_bready     (csr_bready),
+      .o_csr_bresp      (csr_bresp),
+      .i_csr_arvalid    (csr_arvalid),
+      .o_csr_arready    (csr_arready),
+      .i_csr_araddr     (csr_araddr),
+      .o_csr_rvalid     (csr_rvalid),
+      .i_csr_rready     (csr_rready),
+      .o_csr_rdata      (csr_rdata),
+      .o_csr_rresp      (csr_rresp),
+      .o_irq            (irq),
+      .o_profile        (profile),
+      .o_default_action (default_action),
+      .o_fail_action    (fail_action),
+      .o_fail_counter   (fail_counter),
+      .o_upd_share      (upd_share),
+      .i_clear_done     (clear_done),
+      .i_gen            (gen_c),
+      .i_live0          (16'h0),
+      .i_live1          (16'h0),
+      .i_stat_lookup    (1'b0),
+      .i_stat_hit       (1'b0),
+      .i_stat_miss      (1'b0),
+      .i_stat_corr      (1'b0),
+      .i_stat_uncorr    (1'b0),
+      .i_log_res_valid  (1'b0),
+      .i_log_res        ('0),
+      .i_event_lookup   ('0),
+      .o_scrub_enable   (scrub_enable),
+      .o_scrub_interval (scrub_interval),
+      .i_scrub_pass     (1'b0),
+      .i_scrub_position (32'h0),
+      .i_log_scrub_valid(1'b0),
+      .i_log_scrub      ('0),
+      .i_event_scrub    ('0),
+      .o_ring_en        (ring_en),
+      .o_resume         (resume),
+      .o_cmd_base       (cmd_base),
+      .o_cmd_size       (cmd_size),
+      .o_cmd_prod       (cmd_prod),
+      .o_cmd_cons       (cmd_cons),
+      .o_cpl_base       (cpl_base),
+      .o_cpl_size       (cpl_size),
+      .o_cpl_prod       (cpl_prod),
+      .o_cpl_cons       (cpl_cons),
+      .o_ecc_inject     (ecc_inject),
+      .i_inject_clear   (inject_clear),
+      .i_cmd_cons_inc   (cmd_cons_inc),
+      .i_cpl_prod_inc   (cpl_prod_inc),
+      .i_halt           (halt),
+      .i_halted         (halted),
+      .i_halt_code      (halt_code),
+      .i_busy           (busy),
+      .i_saved_cpl      (saved_cpl),
+      .i_read_corr      (read_corr),
+      .i_read_uncorr    (read_uncorr),
+      .i_log_upd_valid  (log_upd_valid),
+      .i_log_upd        (log_upd),
+      .i_event_read     (event_read)
   );
 
   // ---------------------------------------------------------------------------
@@ -370,16 +392,25 @@ module cla_upd_tb;
   end
 
   // ---------------------------------------------------------------------------
-  // cla_gen op port and table model
+  // cla_gen op port, with the tables and both counter copies
   // ---------------------------------------------------------------------------
+  typedef struct {
+    bit                    uncorrectable;
+    bit                    corrected;
+    logic [SYNDROME_W-1:0] syndrome;
+  } read_flags_t;
+
   int unsigned gen_latency;
   int unsigned op_ready_percent;
   logic [DATA_A_W-1:0] tables[string];
-  logic [1:0] read_flags_q[$];  // {uncorrectable, corrected} of the next reads
+  counter_t counter_copy[int];  // index * 2 + copy
+  read_flags_t read_flags_q[$];  // flags of the next reads, in op order
   host_op_t ops_seen[$];
   host_op_t op_q[$];
   longint unsigned op_due_q[$];
   int unsigned commits_done;
+  int unsigned counter_reads;
+  ecc_event_t events_seen[$];
 
   function automatic string word_key(input int unsigned unit, input table_e table_sel,
                                      input int unsigned stage, input int unsigned index,
@@ -401,8 +432,66 @@ module cla_upd_tb;
       TBL_SLOT:   return word_key(unit, table_sel, stage, index, 0);
       TBL_VIS:    return word_key(unit, table_sel, 0, index, gen);
       TBL_ACTION: return word_key(unit, table_sel, 0, index, 0);
+      TBL_OVF:    return word_key(unit, table_sel, 0, index, 0);
       default:    return "bad";
     endcase
+  endfunction
+
+  function automatic counter_t counter_value(input int index, input int copy);
+    return counter_copy.exists(index * 2 + copy) ? counter_copy[index*2+copy] : '0;
+  endfunction
+
+  function automatic counter_t counter_sum(input counter_t a, input counter_t b);
+    counter_t sum;
+    sum.packets = a.packets + b.packets;
+    sum.bytes   = a.bytes + b.bytes;
+    return sum;
+  endfunction
+
+  // Returned data of a read, as the table unit gives it
+  function automatic logic [DATA_A_W-1:0] model_read(input host_op_t head);
+    string key;
+    if (head.op.table_sel == TBL_COUNTER) begin
+      if (head.op.stage == CTR_BOTH) begin
+        return DATA_A_W
+            '(counter_sum(counter_value(head.op.index, 0), counter_value(head.op.index, 1)));
+      end
+      return DATA_A_W'(counter_value(head.op.index, head.op.stage));
+    end
+    key = op_key(head.unit, head.op.table_sel, head.op.stage, head.op.index, head.op.gen);
+    return tables.exists(key) ? tables[key] : '0;
+  endfunction
+
+  function automatic void model_write(input host_op_t head);
+    string key;
+    if (head.op.table_sel == TBL_OVF) begin
+      logic [DATA_A_W-1:0] word;
+      key  = op_key(head.unit, TBL_OVF, 0, head.op.index, 0);
+      word = tables.exists(key) ? tables[key] : '0;
+      if (head.op.write_a) word[SLOT_W-1:0] = head.op.data_a[SLOT_W-1:0];
+      if (head.op.write_b) word[OVF_VIS_OFF+head.op.gen] = head.op.data_b[0];
+      tables[key] = word;
+      return;
+    end
+    if (head.op.write_a) begin
+      case (head.op.table_sel)
+        TBL_NODE:
+        tables[op_key(head.unit, TBL_NODE, head.op.stage, head.op.index, 0)] = head.op.data_a;
+        TBL_SLOT:
+        tables[op_key(head.unit, TBL_SLOT, head.op.stage, head.op.index, 0)] = head.op.data_a;
+        default: tables[op_key(head.unit, head.op.table_sel, 0, head.op.index, 0)] = head.op.data_a;
+      endcase
+    end
+    if (head.op.write_b) begin
+      case (head.op.table_sel)
+        TBL_NODE:
+        tables[op_key(head.unit, TBL_BASE, head.op.stage, head.op.index, head.op.gen)] =
+            512'(head.op.data_b);
+        TBL_SLOT:
+        tables[op_key(head.unit, TBL_VIS, 0, head.op.index, head.op.gen)] = 512'(head.op.data_b);
+        default: tables[op_key(head.unit, TBL_ROOT, 0, 0, head.op.gen)] = 512'(head.op.data_b);
+      endcase
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -431,39 +520,32 @@ module cla_upd_tb;
           gen_c <= !gen_c;
           commits_done++;
         end else if (head.op.read) begin
-          string key;
-          key = op_key(head.unit, head.op.table_sel, head.op.stage, head.op.index, head.op.gen);
-          ret.data = tables.exists(key) ? tables[key] : '0;
-          if (read_flags_q.size() != 0)
-            {ret.uncorrectable, ret.corrected} = read_flags_q.pop_front();
+          ret.data = model_read(head);
+          if (read_flags_q.size() != 0) begin
+            read_flags_t flags;
+            flags = read_flags_q.pop_front();
+            ret.uncorrectable = flags.uncorrectable;
+            ret.corrected = flags.corrected;
+            ret.syndrome = flags.syndrome;
+          end
+          if (head.op.table_sel == TBL_COUNTER && head.op.stage == CTR_BOTH) begin
+            counter_reads++;
+            if (head.op.clear) begin
+              counter_copy[head.op.index*2]   = '0;
+              counter_copy[head.op.index*2+1] = '0;
+            end
+          end
         end else begin
-          if (head.op.write_a) begin
-            case (head.op.table_sel)
-              TBL_NODE:
-              tables[op_key(head.unit, TBL_NODE, head.op.stage, head.op.index, 0)] = head.op.data_a;
-              TBL_SLOT:
-              tables[op_key(head.unit, TBL_SLOT, head.op.stage, head.op.index, 0)] = head.op.data_a;
-              default:
-              tables[op_key(head.unit, head.op.table_sel, 0, head.op.index, 0)] = head.op.data_a;
-            endcase
-          end
-          if (head.op.write_b) begin
-            case (head.op.table_sel)
-              TBL_NODE:
-              tables[op_key(head.unit, TBL_BASE, head.op.stage, head.op.index, head.op.gen)] =
-                  512'(head.op.data_b);
-              TBL_SLOT:
-              tables[op_key(head.unit, TBL_VIS, 0, head.op.index, head.op.gen)] =
-                  512'(head.op.data_b);
-              default:
-              tables[op_key(head.unit, TBL_ROOT, 0, 0, head.op.gen)] = 512'(head.op.data_b);
-            endcase
-          end
+          model_write(head);
         end
         done_valid <= 1'b1;
         done       <= ret;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && event_read.valid === 1'b1) events_seen.push_back(event_read);
   end
 
   // ---------------------------------------------------------------------------
@@ -511,9 +593,13 @@ module cla_upd_tb;
         bad = h.tree >= NUM_TREES;
         per_gen = 1;
       end
-      OP_OVF_WR, OP_CTR_RD: return ST_NOT_BUILT;
+      OP_OVF_WR: begin
+        bad = h.index >= OVF_ENTRIES || (!h.write_a && !h.write_b);
+        per_gen = h.write_b;
+      end
       OP_ACT_WR: bad = h.index >= 8192;
       OP_COMMIT: return ST_OK;
+      OP_CTR_RD: bad = h.index >= 8192;
       OP_TBL_RD: begin
         case (h.table_sel)
           TBL_NODE, TBL_BASE: bad = node_addr_bad(h);
@@ -523,7 +609,8 @@ module cla_upd_tb;
           bad = h.tree >= NUM_TREES || h.stage >= BUCKET_STAGES || h.index >= spec_buckets();
           TBL_VIS: bad = h.tree >= NUM_TREES || h.index >= spec_buckets();
           TBL_ACTION: bad = h.index >= 8192;
-          TBL_OVF, TBL_COUNTER: return ST_NOT_BUILT;
+          TBL_OVF: bad = h.index >= OVF_ENTRIES;
+          TBL_COUNTER: bad = h.stage > 1 || h.index >= 8192;
           default: bad = 1;
         endcase
         bad = bad || h.rdbk_addr[3:0] != 0;
@@ -571,17 +658,35 @@ module cla_upd_tb;
         o.op.table_sel = TBL_ROOT;
         o.op.write_b = 1;
       end
+      OP_OVF_WR: begin
+        o.unit = 5'(OVF_UNIT_NUM);
+        o.op.table_sel = TBL_OVF;
+        o.op.write_a = d.hdr.write_a;
+        o.op.write_b = d.hdr.write_b;
+      end
       OP_ACT_WR: begin
-        o.unit = 5'(2 * NUM_TREES);
+        o.unit = 5'(ACTION_UNIT_NUM);
         o.op.table_sel = TBL_ACTION;
         o.op.write_a = 1;
       end
       OP_COMMIT: o.commit = 1;
+      OP_CTR_RD: begin
+        o.unit = 5'(CTR_UNIT_NUM);
+        o.op.table_sel = TBL_COUNTER;
+        o.op.stage = CTR_BOTH;
+        o.op.read = 1;
+        o.op.clear = d.hdr.clear;
+      end
       default: begin
         o.op.table_sel = d.hdr.table_sel;
         o.op.read = 1;
-        o.unit = d.hdr.table_sel inside {TBL_SLOT, TBL_VIS} ? 5'(bucket_unit) :
-            d.hdr.table_sel == TBL_ACTION ? 5'(2 * NUM_TREES) : 5'(tree_unit);
+        case (d.hdr.table_sel)
+          TBL_SLOT, TBL_VIS: o.unit = 5'(bucket_unit);
+          TBL_ACTION: o.unit = 5'(ACTION_UNIT_NUM);
+          TBL_OVF: o.unit = 5'(OVF_UNIT_NUM);
+          TBL_COUNTER: o.unit = 5'(CTR_UNIT_NUM);
+          default: o.unit = 5'(tree_unit);
+        endcase
       end
     endcase
     return o;
@@ -589,18 +694,24 @@ module cla_upd_tb;
 
   function automatic int unsigned spec_read_width(input table_e t);
     case (t)
-      TBL_NODE: return 27 + 3 * FIELD_MAX_W;
-      TBL_BASE: return 30;
-      TBL_LEAF: return 32;
-      TBL_ROOT: return 20;
-      TBL_SLOT: return SLOT_W;
-      TBL_VIS:  return BUCKET_STAGES;
-      default:  return 64;
+      TBL_NODE:    return 27 + 3 * FIELD_MAX_W;
+      TBL_BASE:    return 30;
+      TBL_LEAF:    return 32;
+      TBL_ROOT:    return 20;
+      TBL_SLOT:    return SLOT_W;
+      TBL_VIS:     return BUCKET_STAGES;
+      TBL_OVF:     return SLOT_W + 2;
+      TBL_COUNTER: return 88;
+      default:     return 64;
     endcase
   endfunction
 
+  function automatic logic [DATA_A_W-1:0] width_mask(input table_e t);
+    return (512'(1) << spec_read_width(t)) - 1;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Host side
+  // Host state
   // ---------------------------------------------------------------------------
   int unsigned host_cmd_size;
   int unsigned host_cpl_size;
@@ -612,52 +723,8 @@ module cla_upd_tb;
   host_op_t expected_ops[$];
   logic [DATA_A_W-1:0] expected_rdbk[$];
   longint unsigned expected_rdbk_addr[$];
-
-  task automatic wait_cycles(input int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic csr_write(input logic [11:0] addr, input logic [31:0] data);
-    @(negedge clk);
-    csr_awvalid = 1'b1;
-    csr_awaddr  = addr;
-    csr_wvalid  = 1'b1;
-    csr_wdata   = data;
-    csr_wstrb   = 4'hF;
-    do @(posedge clk); while (!(csr_awready && csr_wready));
-    @(negedge clk);
-    csr_awvalid = 1'b0;
-    csr_wvalid  = 1'b0;
-    csr_bready  = 1'b1;
-    while (!csr_bvalid) @(negedge clk);
-    check(csr_bresp == OKAY, $sformatf("CSR write 0x%03h answered %0d", addr, csr_bresp));
-    @(posedge clk);
-    @(negedge clk);
-    csr_bready = 1'b0;
-  endtask
-
-  task automatic csr_read(input logic [11:0] addr, output logic [31:0] data);
-    @(negedge clk);
-    csr_arvalid = 1'b1;
-    csr_araddr  = addr;
-    do @(posedge clk); while (!csr_arready);
-    @(negedge clk);
-    csr_arvalid = 1'b0;
-    csr_rready  = 1'b1;
-    while (!csr_rvalid) @(negedge clk);
-    data = csr_rdata;
-    check(csr_rresp == OKAY, $sformatf("CSR read 0x%03h answered %0d", addr, csr_rresp));
-    @(posedge clk);
-    @(negedge clk);
-    csr_rready = 1'b0;
-  endtask
-
-  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value, input string what);
-    logic [31:0] data;
-    csr_read(addr, data);
-    check(data == value, $sformatf(
-          "%s: reg 0x%03h = 0x%08h, expected 0x%08h", what, addr, data, value));
-  endtask
+  ecc_event_t expected_events[$];
+  counter_t expected_counter[int];  // index * 2 + copy, as the posted reads leave them
 
   function automatic longint unsigned desc_addr(input int unsigned index);
     return CMD_BASE + 128 * index;
@@ -667,15 +734,10 @@ module cla_upd_tb;
     return CPL_BASE + 16 * index;
   endfunction
 
-  task automatic put_desc(input int unsigned index, input desc_t d);
-    longint unsigned word;
-    word = desc_addr(index) >> 4;
-    mem[word] = 128'(d.hdr);
-    for (int b = 0; b < 4; b++) mem[word+1+b] = d.data_a[b*128+:128];
-    mem[word+5] = 128'(d.data_b);
-    mem[word+6] = {4{32'hA5A5_5A5A}};
-    mem[word+7] = {4{32'h5A5A_A5A5}};
-  endtask
+  // Completion ring index after n completions from the ring start
+  function automatic int unsigned cpl_index(input int unsigned n);
+    return n % host_cpl_size;
+  endfunction
 
   function automatic desc_t make_desc(input opcode_e opcode, input int unsigned tree,
                                       input int unsigned stage, input int unsigned index,
@@ -704,104 +766,44 @@ module cla_upd_tb;
     return d;
   endfunction
 
-  task automatic ring_setup(input int unsigned cmd_entries, input int unsigned cpl_entries,
-                            input int unsigned start);
-    host_cmd_size = cmd_entries;
-    host_cpl_size = cpl_entries;
-    host_prod = start;
-    csr_write(12'h010, 32'h0);
-    csr_write(12'h020, 32'(CMD_BASE));
-    csr_write(12'h024, 32'(CMD_BASE >> 32));
-    csr_write(12'h028, cmd_entries);
-    csr_write(12'h02C, start);
-    csr_write(12'h030, start);
-    csr_write(12'h034, 32'(CPL_BASE));
-    csr_write(12'h038, 32'(CPL_BASE >> 32));
-    csr_write(12'h03C, cpl_entries);
-    csr_write(12'h040, 0);
-    csr_write(12'h044, 0);
-    csr_write(12'h01C, 32'h1);
-    csr_write(12'h010, 32'h1);
-  endtask
-
-  // Expected outcome of a descriptor, with the op it hands over
-  task automatic expect_desc(input desc_t d, input int unsigned index, input inject_e inject);
-    status_e status;
-    cpl_t cpl;
-    status = ref_status(d.hdr, model_gen);
-    cpl = '0;
-    cpl.desc_index = 16'(index);
-    cpl.opcode = d.hdr.opcode;
-    cpl.status = status;
-    expected_cpls.push_back(cpl);
-    if (status == ST_OK && d.hdr.opcode != OP_NOP) begin
-      expected_ops.push_back(ref_op(d, inject));
-      if (d.hdr.opcode == OP_COMMIT) model_gen = !model_gen;
-    end
-  endtask
-
-  // Place a descriptor at the producer index; the doorbell is separate
-  task automatic post(input desc_t d, input inject_e inject = INJECT_NONE);
-    put_desc(host_prod, d);
-    expect_desc(d, host_prod, inject);
-    host_prod = host_prod + 1 == host_cmd_size ? 0 : host_prod + 1;
-  endtask
-
-  task automatic doorbell();
-    csr_write(12'h02C, host_prod);
-  endtask
-
-  task automatic wait_reg(input logic [11:0] addr, input logic [31:0] mask,
-                          input logic [31:0] value, input string what);
-    logic [31:0] data;
-    int unsigned tries;
-    tries = 0;
-    do begin
-      csr_read(addr, data);
-      tries++;
-    end while ((data & mask) != value && tries < 400);
-    check((data & mask) == value, $sformatf(
-          "%s: reg 0x%03h = 0x%08h, waited for 0x%08h", what, addr, data, value));
-  endtask
-
-  // Completion ring index after n completions from the ring start
-  function automatic int unsigned cpl_index(input int unsigned n);
-    return n % host_cpl_size;
+  function automatic desc_t make_counter_read(input int unsigned index, input bit clear);
+    desc_t d;
+    d = make_desc(OP_CTR_RD, 0, $urandom_range(31), index, 0, 0, 0);
+    d.hdr.clear = clear;
+    return d;
   endfunction
 
-  // Take completions as CPL_PROD shows them, moving CPL_CONS along, until
-  // every expected one is in; then compare the ops
-  task automatic settle(input string what);
-    logic [31:0] data;
-    int unsigned tries;
-    tries = 0;
-    while (expected_cpls.size() != 0 && tries < 400) begin
-      csr_read(12'h040, data);
-      while (cpl_index(
-          cpl_checked
-      ) != data[15:0] && expected_cpls.size() != 0) begin
-        cpl_t want;
-        cpl_t got;
-        want = expected_cpls.pop_front();
-        got  = cpl_t'(mem_word(cpl_addr(cpl_index(cpl_checked))));
-        check(got == want, $sformatf(
-              "%s: completion %0d is %032h, expected %032h", what, cpl_checked, got, want));
-        cpl_checked++;
-      end
-      csr_write(12'h044, cpl_index(cpl_checked));
-      tries++;
-    end
-    check(expected_cpls.size() == 0, $sformatf(
-          "%s: %0d completions missing", what, expected_cpls.size()));
-    expected_cpls.delete();
-    wait_cycles(20);
-    expect_reg(12'h040, cpl_index(cpl_checked), {what, ": no extra completion"});
-    check_ops(what);
-  endtask
+  // Both copies of a counter, in the op model and in the expectation
+  function automatic void set_counter(input int index, input counter_t copy_a,
+                                      input counter_t copy_b);
+    counter_copy[index*2]       = copy_a;
+    counter_copy[index*2+1]     = copy_b;
+    expected_counter[index*2]   = copy_a;
+    expected_counter[index*2+1] = copy_b;
+  endfunction
+
+  function automatic counter_t random_counter();
+    counter_t value;
+    value.packets = {8'($urandom), $urandom};
+    value.bytes   = {16'($urandom), $urandom};
+    return value;
+  endfunction
+
+  function automatic counter_t expected_copy(input int index, input int copy);
+    return expected_counter.exists(index * 2 + copy) ? expected_counter[index*2+copy] : '0;
+  endfunction
+
+  function automatic ecc_event_t make_event(input bit uncorrectable, input table_e table_sel);
+    ecc_event_t value;
+    value.valid         = 1'b1;
+    value.uncorrectable = uncorrectable;
+    value.table_sel     = table_sel;
+    return value;
+  endfunction
 
   function automatic string op_text(input host_op_t o);
     return $sformatf(
-        "unit %0d table %0d stage %0d index %0d w%0d%0d r%0d c%0d inj %0d",
+        "unit %0d table %0d stage %0d index %0d w%0d%0d r%0d c%0d clr%0d inj %0d",
         o.unit,
         o.op.table_sel,
         o.op.stage,
@@ -810,11 +812,127 @@ module cla_upd_tb;
         o.op.write_b,
         o.op.read,
         o.commit,
+        o.op.clear,
         o.op.inject
     );
   endfunction
 
-  task automatic check_ops(input string what);
+  // ---------------------------------------------------------------------------
+  // Host process bodies
+  // ---------------------------------------------------------------------------
+  task automatic do_csr_write(input logic [11:0] addr, input logic [31:0] data);
+    @(negedge clk);
+    csr_awvalid = 1'b1;
+    csr_awaddr  = addr;
+    csr_wvalid  = 1'b1;
+    csr_wdata   = data;
+    csr_wstrb   = 4'hF;
+    do @(posedge clk); while (!(csr_awready && csr_wready));
+    @(negedge clk);
+    csr_awvalid = 1'b0;
+    csr_wvalid  = 1'b0;
+    csr_bready  = 1'b1;
+    while (!csr_bvalid) @(negedge clk);
+    check(csr_bresp == OKAY, $sformatf("CSR write 0x%03h answered %0d", addr, csr_bresp));
+    @(posedge clk);
+    @(negedge clk);
+    csr_bready = 1'b0;
+  endtask
+
+  task automatic do_csr_read(input logic [11:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    csr_arvalid = 1'b1;
+    csr_araddr  = addr;
+    do @(posedge clk); while (!csr_arready);
+    @(negedge clk);
+    csr_arvalid = 1'b0;
+    csr_rready  = 1'b1;
+    while (!csr_rvalid) @(negedge clk);
+    data = csr_rdata;
+    check(csr_rresp == OKAY, $sformatf("CSR read 0x%03h answered %0d", addr, csr_rresp));
+    @(posedge clk);
+    @(negedge clk);
+    csr_rready = 1'b0;
+  endtask
+
+  task automatic do_expect_reg(input logic [11:0] addr, input logic [31:0] value,
+                               input string what);
+    logic [31:0] data;
+    do_csr_read(addr, data);
+    check(data == value, $sformatf(
+          "%s: reg 0x%03h = 0x%08h, expected 0x%08h", what, addr, data, value));
+  endtask
+
+  task automatic do_wait_reg(input logic [11:0] addr, input logic [31:0] mask,
+                             input logic [31:0] value, input string what);
+    logic [31:0] data;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      do_csr_read(addr, data);
+      tries++;
+    end while ((data & mask) != value && tries < 400);
+    check((data & mask) == value, $sformatf(
+          "%s: reg 0x%03h = 0x%08h, waited for 0x%08h", what, addr, data, value));
+  endtask
+
+  task automatic do_put_desc(input int unsigned index, input desc_t d);
+    longint unsigned word;
+    word = desc_addr(index) >> 4;
+    mem[word] = 128'(d.hdr);
+    for (int b = 0; b < 4; b++) mem[word+1+b] = d.data_a[b*128+:128];
+    mem[word+5] = 128'(d.data_b);
+    mem[word+6] = {4{32'hA5A5_5A5A}};
+    mem[word+7] = {4{32'h5A5A_A5A5}};
+  endtask
+
+  // Expected outcome of a descriptor, with the op it hands over
+  task automatic do_expect_desc(input desc_t d, input int unsigned index, input inject_e inject);
+    status_e status;
+    cpl_t cpl;
+    status = ref_status(d.hdr, model_gen);
+    cpl = '0;
+    cpl.desc_index = 16'(index);
+    cpl.opcode = d.hdr.opcode;
+    cpl.status = status;
+    if (status == ST_OK && d.hdr.opcode == OP_CTR_RD) begin
+      counter_t sum;
+      sum = counter_sum(expected_copy(d.hdr.index, 0), expected_copy(d.hdr.index, 1));
+      cpl.packets = sum.packets;
+      cpl.bytes = sum.bytes;
+      if (d.hdr.clear) begin
+        expected_counter[d.hdr.index*2]   = '0;
+        expected_counter[d.hdr.index*2+1] = '0;
+      end
+    end
+    expected_cpls.push_back(cpl);
+    if (status == ST_OK && d.hdr.opcode != OP_NOP) begin
+      expected_ops.push_back(ref_op(d, inject));
+      if (d.hdr.opcode == OP_COMMIT) model_gen = !model_gen;
+    end
+  endtask
+
+  task automatic do_ring_setup(input int unsigned cmd_entries, input int unsigned cpl_entries,
+                               input int unsigned start);
+    host_cmd_size = cmd_entries;
+    host_cpl_size = cpl_entries;
+    host_prod = start;
+    do_csr_write(12'h010, 32'h0);
+    do_csr_write(12'h020, 32'(CMD_BASE));
+    do_csr_write(12'h024, 32'(CMD_BASE >> 32));
+    do_csr_write(12'h028, cmd_entries);
+    do_csr_write(12'h02C, start);
+    do_csr_write(12'h030, start);
+    do_csr_write(12'h034, 32'(CPL_BASE));
+    do_csr_write(12'h038, 32'(CPL_BASE >> 32));
+    do_csr_write(12'h03C, cpl_entries);
+    do_csr_write(12'h040, 0);
+    do_csr_write(12'h044, 0);
+    do_csr_write(12'h01C, 32'h1);
+    do_csr_write(12'h010, 32'h1);
+  endtask
+
+  task automatic do_check_ops(input string what);
     while (expected_ops.size() != 0) begin
       host_op_t want;
       want = expected_ops.pop_front();
@@ -841,13 +959,56 @@ module cla_upd_tb;
     ops_checked = ops_seen.size();
   endtask
 
-  task automatic check_log(input log_code_e code, input int unsigned desc_index, input string what);
+  // Take completions as CPL_PROD shows them, moving CPL_CONS along, until
+  // every expected one is in; then compare the ops and the ECC events
+  task automatic do_settle(input string what);
+    logic [31:0] data;
+    int unsigned tries;
+    tries = 0;
+    while (expected_cpls.size() != 0 && tries < 400) begin
+      do_csr_read(12'h040, data);
+      while (cpl_index(
+          cpl_checked
+      ) != data[15:0] && expected_cpls.size() != 0) begin
+        cpl_t want;
+        cpl_t got;
+        want = expected_cpls.pop_front();
+        got  = cpl_t'(mem_word(cpl_addr(cpl_index(cpl_checked))));
+        check(got == want, $sformatf(
+              "%s: completion %0d is %032h, expected %032h", what, cpl_checked, got, want));
+        cpl_checked++;
+      end
+      do_csr_write(12'h044, cpl_index(cpl_checked));
+      tries++;
+    end
+    check(expected_cpls.size() == 0, $sformatf(
+          "%s: %0d completions missing", what, expected_cpls.size()));
+    expected_cpls.delete();
+    repeat (20) @(posedge clk);
+    do_expect_reg(12'h040, cpl_index(cpl_checked), {what, ": no extra completion"});
+    do_check_ops(what);
+    check(events_seen.size() == expected_events.size(), $sformatf(
+          "%s: %0d ECC events, expected %0d", what, events_seen.size(), expected_events.size()));
+    for (int i = 0; i < events_seen.size() && i < expected_events.size(); i++) begin
+      check(events_seen[i] == expected_events[i], $sformatf(
+            "%s: ECC event %0d is %p, expected %p", what, i, events_seen[i], expected_events[i]));
+    end
+    events_seen.delete();
+    expected_events.delete();
+  endtask
+
+  task automatic do_read_log(output log_entry_t entry);
     logic [31:0] low;
     logic [31:0] high;
-    log_entry_t entry;
-    csr_read(12'h070, low);
-    csr_read(12'h074, high);
+    do_csr_read(12'h070, low);
+    do_csr_read(12'h074, high);
     entry = log_entry_t'({high, low});
+  endtask
+
+  task automatic do_check_log(input log_code_e code, input int unsigned desc_index,
+                              input string what);
+    log_entry_t entry;
+    do_read_log(entry);
     check(entry.code == code && entry.desc_index == desc_index, $sformatf(
           "%s: log entry code 0x%02h desc %0d, expected 0x%02h desc %0d",
           what,
@@ -858,29 +1019,213 @@ module cla_upd_tb;
           ));
   endtask
 
-  task automatic expect_halt(input log_code_e code, input int unsigned cons, input string what);
-    wait_reg(12'h014, 32'h0000_FF02, {16'h0, code, 8'h02}, {what, ": halt"});
-    expect_reg(12'h030, cons, {what, ": CMD_CONS"});
+  task automatic do_check_entry(input log_entry_t want, input string what);
+    log_entry_t entry;
+    do_read_log(entry);
+    check(entry == want, $sformatf("%s: log entry %016h, expected %016h", what, entry, want));
+  endtask
+
+  task automatic do_expect_halt(input log_code_e code, input int unsigned cons, input string what);
+    do_wait_reg(12'h014, 32'h0000_FF02, {16'h0, code, 8'h02}, {what, ": halt"});
+    do_expect_reg(12'h030, cons, {what, ": CMD_CONS"});
     check(irq, {what, ": interrupt"});
-    csr_write(12'h018, 32'h1);
+    do_csr_write(12'h018, 32'h1);
+  endtask
+
+  task automatic do_drain_log();
+    logic [31:0] data;
+    do_csr_read(12'h06C, data);
+    for (int i = 0; i < int'(data[4:0]); i++) begin
+      do_csr_read(12'h070, data);
+      do_csr_read(12'h074, data);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host process and the request tasks that the tests call
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    REQ_CSR_WRITE,
+    REQ_CSR_READ,
+    REQ_EXPECT_REG,
+    REQ_WAIT_REG,
+    REQ_PUT_DESC,
+    REQ_POST,
+    REQ_RING_SETUP,
+    REQ_SETTLE,
+    REQ_CHECK_LOG,
+    REQ_CHECK_ENTRY,
+    REQ_EXPECT_HALT,
+    REQ_DRAIN_LOG
+  } request_e;
+
+  typedef struct {
+    request_e    kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    int unsigned count_a;
+    int unsigned count_b;
+    int unsigned count_c;
+    desc_t       desc;
+    inject_e     inject;
+    log_code_e   code;
+    log_entry_t  entry;
+    string       what;
+  } request_t;
+
+  request_t        request;
+  logic     [31:0] request_data;
+  bit              request_busy;
+
+  initial begin
+    request_busy = 1'b0;
+    forever begin
+      wait (request_busy);
+      case (request.kind)
+        REQ_CSR_WRITE:   do_csr_write(request.addr, request.data);
+        REQ_CSR_READ:    do_csr_read(request.addr, request_data);
+        REQ_EXPECT_REG:  do_expect_reg(request.addr, request.data, request.what);
+        REQ_WAIT_REG:    do_wait_reg(request.addr, request.mask, request.data, request.what);
+        REQ_PUT_DESC:    do_put_desc(request.count_a, request.desc);
+        REQ_POST: begin
+          do_put_desc(host_prod, request.desc);
+          do_expect_desc(request.desc, host_prod, request.inject);
+          host_prod = host_prod + 1 == host_cmd_size ? 0 : host_prod + 1;
+        end
+        REQ_RING_SETUP:  do_ring_setup(request.count_a, request.count_b, request.count_c);
+        REQ_SETTLE:      do_settle(request.what);
+        REQ_CHECK_LOG:   do_check_log(request.code, request.count_a, request.what);
+        REQ_CHECK_ENTRY: do_check_entry(request.entry, request.what);
+        REQ_EXPECT_HALT: do_expect_halt(request.code, request.count_a, request.what);
+        REQ_DRAIN_LOG:   do_drain_log();
+        default:         check(0, "unknown host request");
+      endcase
+      request_busy = 1'b0;
+    end
+  end
+
+  task automatic host_call(input request_t value);
+    request      = value;
+    request_busy = 1'b1;
+    wait (!request_busy);
+  endtask
+
+  task automatic csr_write(input logic [11:0] addr, input logic [31:0] data);
+    request_t value;
+    value.kind = REQ_CSR_WRITE;
+    value.addr = addr;
+    value.data = data;
+    host_call(value);
+  endtask
+
+  task automatic csr_read(input logic [11:0] addr, output logic [31:0] data);
+    request_t value;
+    value.kind = REQ_CSR_READ;
+    value.addr = addr;
+    host_call(value);
+    data = request_data;
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] data, input string what);
+    request_t value;
+    value.kind = REQ_EXPECT_REG;
+    value.addr = addr;
+    value.data = data;
+    value.what = what;
+    host_call(value);
+  endtask
+
+  task automatic put_desc(input int unsigned index, input desc_t d);
+    request_t value;
+    value.kind    = REQ_PUT_DESC;
+    value.count_a = index;
+    value.desc    = d;
+    host_call(value);
+  endtask
+
+  // Place a descriptor at the producer index; the doorbell is separate
+  task automatic post(input desc_t d, input inject_e inject = INJECT_NONE);
+    request_t value;
+    value.kind   = REQ_POST;
+    value.desc   = d;
+    value.inject = inject;
+    host_call(value);
+  endtask
+
+  task automatic ring_setup(input int unsigned cmd_entries, input int unsigned cpl_entries,
+                            input int unsigned start);
+    request_t value;
+    value.kind    = REQ_RING_SETUP;
+    value.count_a = cmd_entries;
+    value.count_b = cpl_entries;
+    value.count_c = start;
+    host_call(value);
+  endtask
+
+  task automatic settle(input string what);
+    request_t value;
+    value.kind = REQ_SETTLE;
+    value.what = what;
+    host_call(value);
+  endtask
+
+  task automatic check_log(input log_code_e code, input int unsigned desc_index, input string what);
+    request_t value;
+    value.kind    = REQ_CHECK_LOG;
+    value.code    = code;
+    value.count_a = desc_index;
+    value.what    = what;
+    host_call(value);
+  endtask
+
+  task automatic check_entry(input log_entry_t entry, input string what);
+    request_t value;
+    value.kind  = REQ_CHECK_ENTRY;
+    value.entry = entry;
+    value.what  = what;
+    host_call(value);
+  endtask
+
+  task automatic expect_halt(input log_code_e code, input int unsigned cons, input string what);
+    request_t value;
+    value.kind    = REQ_EXPECT_HALT;
+    value.code    = code;
+    value.count_a = cons;
+    value.what    = what;
+    host_call(value);
+  endtask
+
+  task automatic drain_log();
+    request_t value;
+    value.kind = REQ_DRAIN_LOG;
+    host_call(value);
+  endtask
+
+  task automatic doorbell();
+    csr_write(12'h02C, host_prod);
   endtask
 
   task automatic resume_ring();
     csr_write(12'h010, 32'h3);
   endtask
 
-  task automatic drain_log();
-    logic [31:0] data;
-    csr_read(12'h06C, data);
-    for (int i = 0; i < int'(data[4:0]); i++) begin
-      csr_read(12'h070, data);
-      csr_read(12'h074, data);
-    end
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
   endtask
+
+  function automatic logic [DATA_A_W-1:0] rdbk_block(input longint unsigned addr);
+    logic [DATA_A_W-1:0] got;
+    for (int b = 0; b < 4; b++) got[b*128+:128] = mem_word(addr + 16 * b);
+    return got;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  int unsigned tree_mid;
+  int unsigned tree_last;
+
   task automatic test_opcodes();
     desc_t d;
     logic [31:0] data;
@@ -898,49 +1243,62 @@ module cla_upd_tb;
     settle("nop");
     expect_reg(12'h014, 32'h0000_0001, "STATUS after the NOP");
 
-    // Every write opcode and flag combination
-    post(make_desc(OP_NODE_WR, 1, 0, 3, 1, 1, 0));
-    post(make_desc(OP_NODE_WR, 2, 11, 435, 1, 0, 1));
-    post(make_desc(OP_NODE_WR, 3, 5, 100, 1, 1, 1));
-    post(make_desc(OP_LEAF_WR, 3, 0, 8191, 0, 1, 0));
-    post(make_desc(OP_RULE_WR, 1, 7, 1535, 1, 1, 0));
-    post(make_desc(OP_RULE_WR, 2, 0, 12, 1, 0, 1));
-    post(make_desc(OP_RULE_WR, 3, 2, 77, 1, 1, 1));
-    post(make_desc(OP_ROOT_WR, 3, 0, 0, 1, 0, 0));
-    post(make_desc(OP_OVF_WR, 0, 0, 0, 1, 1, 0));
+    // Every write opcode and flag combination, at the edges of each table
+    post(make_desc(OP_NODE_WR, 1 % NUM_TREES, 0, 3, 1, 1, 0));
+    post(make_desc(
+         OP_NODE_WR, tree_mid, NODE_STAGES - 1, spec_level_depth(NODE_STAGES - 1) - 1, 1, 0, 1));
+    post(make_desc(OP_NODE_WR, tree_last, 3, 100, 1, 1, 1));
+    post(make_desc(OP_LEAF_WR, tree_last, 0, 8191, 0, 1, 0));
+    post(make_desc(OP_RULE_WR, 1 % NUM_TREES, BUCKET_STAGES - 1, spec_buckets() - 1, 1, 1, 0));
+    post(make_desc(OP_RULE_WR, tree_mid, 0, 12, 1, 0, 1));
+    post(make_desc(OP_RULE_WR, tree_last, 1, 77, 1, 1, 1));
+    post(make_desc(OP_ROOT_WR, tree_last, 0, 0, 1, 0, 0));
+    if (OVF_ENTRIES > 0) begin
+      post(make_desc(OP_OVF_WR, 0, 0, 0, 1, 1, 0));
+      post(make_desc(OP_OVF_WR, 0, 0, OVF_ENTRIES - 1, 1, 1, 1));
+      d = make_desc(OP_OVF_WR, 5, 0, OVF_ENTRIES - 1, 1, 0, 1);
+      d.data_b[0] = !d.data_b[0];
+      post(d);
+    end
     post(make_desc(OP_ACT_WR, 7, 0, 8191, 0, 1, 0));
-    post(make_desc(OP_CTR_RD, 0, 0, 2, 0, 0, 0));
+    set_counter(2, random_counter(), random_counter());
+    post(make_counter_read(2, 0));
     doorbell();
     settle("writes");
 
     // Readback of every table, against the table model
     rdbk = 64'h0000_0003_0000_0040;
     for (int t = 0; t <= 8; t++) begin
-      d = make_read(table_e'(t), 3, t == TBL_SLOT ? 2 : 5, t == TBL_ACTION ? 8191 : 100, 1,
+      if (t == TBL_OVF && OVF_ENTRIES == 0) continue;
+      d = make_read(table_e'(t), tree_last, t inside {TBL_SLOT, TBL_COUNTER} ? 1 : 3, 100, 1,
                     rdbk + 64 * t);
-      if (t == TBL_LEAF) d.hdr.index = 8191;
-      if (t == TBL_VIS || t == TBL_SLOT) d.hdr.index = 77;
-      if (t == TBL_ROOT) d.hdr.index = 0;
+      case (t)
+        TBL_LEAF, TBL_ACTION: d.hdr.index = 8191;
+        TBL_VIS, TBL_SLOT: d.hdr.index = 77;
+        TBL_ROOT: d.hdr.index = 0;
+        TBL_OVF: d.hdr.index = 16'(OVF_ENTRIES - 1);
+        TBL_COUNTER: d.hdr.index = 2;
+        default: ;
+      endcase
       post(d);
-      if (t <= TBL_ACTION) begin
+      if (t == TBL_COUNTER) begin
+        expected_rdbk.push_back(DATA_A_W'(counter_value(2, 1)));
+      end else begin
         key = op_key(ref_op(d, INJECT_NONE).unit, table_e'(t), d.hdr.stage, d.hdr.index, 1);
         check(tables.exists(key), $sformatf("table model has no word %s", key));
-        expected_rdbk.push_back(tables[key] & ((512'(1) << spec_read_width(table_e'(t))) - 1));
-        expected_rdbk_addr.push_back(rdbk + 64 * t);
+        expected_rdbk.push_back(tables[key] & width_mask(table_e'(t)));
       end
+      expected_rdbk_addr.push_back(rdbk + 64 * t);
     end
     doorbell();
     settle("reads");
     while (expected_rdbk.size() != 0) begin
       logic [DATA_A_W-1:0] want;
-      logic [DATA_A_W-1:0] got;
       longint unsigned addr;
       want = expected_rdbk.pop_front();
       addr = expected_rdbk_addr.pop_front();
-      for (int b = 0; b < 4; b++) got[b*128+:128] = mem_word(addr + 16 * b);
-      check(got == want, $sformatf("readback at 0x%0h differs", addr));
+      check(rdbk_block(addr) == want, $sformatf("readback at 0x%0h differs", addr));
     end
-    check(!write_count.exists(rdbk + 64 * TBL_OVF), "readback written for a NOT_BUILT read");
 
     // Completion interrupt and CMD_CONS
     csr_read(12'h018, data);
@@ -951,39 +1309,53 @@ module cla_upd_tb;
 
   task automatic test_errors();
     desc_t bad[$];
+    bit live[$];
     desc_t d;
     int unsigned index;
     clear_done = 1'b1;
     ring_setup(64, 64, 0);
 
+    // Refused descriptors; the second group is refused for its generation tag
     d = make_desc(OP_NODE_WR, 0, 0, 0, 1, 1, 0);
     d.hdr.opcode = opcode_e'(8'h0A);
     bad.push_back(d);
     d.hdr.opcode = opcode_e'(8'hFF);
     bad.push_back(d);
-    bad.push_back(make_desc(OP_NODE_WR, NUM_TREES, 0, 0, 1, 1, 0));
+    if (NUM_TREES < 8) begin
+      bad.push_back(make_desc(OP_NODE_WR, NUM_TREES, 0, 0, 1, 1, 0));
+      bad.push_back(make_desc(OP_ROOT_WR, NUM_TREES, 0, 0, 1, 0, 1));
+    end
     bad.push_back(make_desc(OP_NODE_WR, 0, NODE_STAGES, 0, 1, 1, 0));
     bad.push_back(make_desc(OP_NODE_WR, 0, 1, 32, 1, 1, 0));
-    bad.push_back(make_desc(OP_NODE_WR, 0, 4, 436, 1, 1, 0));
-    bad.push_back(make_desc(OP_NODE_WR, 0, 4, 5, 1, 0, 0));
+    bad.push_back(make_desc(OP_NODE_WR, 0, 3, spec_level_depth(3), 1, 1, 0));
+    bad.push_back(make_desc(OP_NODE_WR, 0, 3, 5, 1, 0, 0));
     bad.push_back(make_desc(OP_LEAF_WR, 0, 0, 8192, 1, 1, 0));
     bad.push_back(make_desc(OP_RULE_WR, 0, BUCKET_STAGES, 0, 1, 1, 0));
-    bad.push_back(make_desc(OP_RULE_WR, 0, 0, 1536, 1, 0, 1));
+    bad.push_back(make_desc(OP_RULE_WR, 0, 0, spec_buckets(), 1, 0, 1));
     bad.push_back(make_desc(OP_RULE_WR, 0, 0, 3, 1, 0, 0));
-    bad.push_back(make_desc(OP_ROOT_WR, 5, 0, 0, 1, 0, 1));
     bad.push_back(make_desc(OP_ACT_WR, 0, 0, 8192, 1, 1, 0));
+    bad.push_back(make_desc(OP_OVF_WR, 0, 0, OVF_ENTRIES, 1, 1, 0));
+    bad.push_back(make_desc(OP_OVF_WR, 0, 0, 0, 1, 0, 0));
+    bad.push_back(make_counter_read(8192, 1));
     bad.push_back(make_read(table_e'(9), 0, 0, 0, 0, 64'h1000));
+    bad.push_back(make_read(table_e'(15), 0, 0, 0, 0, 64'h1000));
     bad.push_back(make_read(TBL_NODE, 0, 0, 0, 0, 64'h1008));
-    bad.push_back(make_read(TBL_SLOT, 0, 0, 1536, 0, 64'h1000));
+    bad.push_back(make_read(TBL_SLOT, 0, 0, spec_buckets(), 0, 64'h1000));
+    bad.push_back(make_read(TBL_OVF, 0, 0, OVF_ENTRIES, 0, 64'h1000));
+    bad.push_back(make_read(TBL_COUNTER, 0, 2, 0, 0, 64'h1000));
+    bad.push_back(make_read(TBL_COUNTER, 0, 0, 8192, 0, 64'h1000));
+    while (live.size() < bad.size()) live.push_back(1'b0);
     bad.push_back(make_desc(OP_NODE_WR, 0, 0, 1, 0, 0, 1));
-    bad.push_back(make_desc(OP_ROOT_WR, 1, 0, 0, 0, 0, 1));
+    bad.push_back(make_desc(OP_ROOT_WR, tree_last, 0, 0, 0, 0, 1));
     bad.push_back(make_desc(OP_RULE_WR, 0, 0, 1, 0, 1, 1));
+    if (OVF_ENTRIES > 0) bad.push_back(make_desc(OP_OVF_WR, 0, 0, 1, 0, 1, 1));
+    while (live.size() < bad.size()) live.push_back(1'b1);
 
     foreach (bad[i]) begin
       status_e status;
       log_code_e code;
       string what;
-      if (i >= 16) bad[i].hdr.gen = model_gen;
+      if (live[i]) bad[i].hdr.gen = model_gen;
       status = ref_status(bad[i].hdr, model_gen);
       code   = log_code_e'(status);
       what   = $sformatf("error case %0d (opcode 0x%02h status %0d)", i, bad[i].hdr.opcode, status);
@@ -1030,7 +1402,7 @@ module cla_upd_tb;
     clear_done = 1'b1;
     ring_setup(32, 32, 0);
     for (int round = 0; round < 2; round++) begin
-      post(make_desc(OP_LEAF_WR, 1, 0, round, 0, 1, 0));
+      post(make_desc(OP_LEAF_WR, tree_last, 0, round, 0, 1, 0));
       index = host_prod;
       put_desc(index, make_desc(OP_ACT_WR, 0, 0, 5, 0, 1, 0));
       put_desc(index + 1, make_desc(OP_ACT_WR, 0, 0, 6, 0, 1, 0));
@@ -1051,7 +1423,7 @@ module cla_upd_tb;
     end
   endtask
 
-  // Case A and a failed readback block
+  // A failed completion write of a COMMIT, and a failed readback block
   task automatic test_case_a();
     int unsigned k;
     logic [31:0] data;
@@ -1080,7 +1452,7 @@ module cla_upd_tb;
     check_log(LOG_CPL_AXI, k, "case A log");
 
     write_latency = 4;
-    post(make_desc(OP_NODE_WR, 1, 2, 8, 0, 0, 1));
+    post(make_desc(OP_NODE_WR, tree_last, 2, 8, 0, 0, 1));
     resume_ring();
     doorbell();
     settle("case A after resume");
@@ -1097,23 +1469,15 @@ module cla_upd_tb;
     check_log(LOG_RDBK_AXI, k, "readback error log");
     resume_ring();
     settle("readback error after resume");
-    begin
-      logic [DATA_A_W-1:0] got;
-      for (int b = 0; b < 4; b++) got[b*128+:128] = mem_word(64'h0000_0004_0000_0FC0 + 16 * b);
-      check(got == (tables[op_key(0, TBL_NODE, 2, 7, 0)] & ((512'(1) << spec_read_width(TBL_NODE
-            )) - 1)), "readback after rewrite");
-    end
+    check(rdbk_block(64'h0000_0004_0000_0FC0) == (tables[op_key(0, TBL_NODE, 2, 7, 0)] & width_mask(
+          TBL_NODE)), "readback after rewrite");
 
     // A readback block that crosses a 4 KB page
     post(make_read(TBL_NODE, 0, 2, 7, 0, 64'h0000_0004_0000_1FE0));
     doorbell();
     settle("readback across a page");
-    begin
-      logic [DATA_A_W-1:0] got;
-      for (int b = 0; b < 4; b++) got[b*128+:128] = mem_word(64'h0000_0004_0000_1FE0 + 16 * b);
-      check(got == (tables[op_key(0, TBL_NODE, 2, 7, 0)] & ((512'(1) << spec_read_width(TBL_NODE
-            )) - 1)), "readback across a page");
-    end
+    check(rdbk_block(64'h0000_0004_0000_1FE0) == (tables[op_key(0, TBL_NODE, 2, 7, 0)] & width_mask(
+          TBL_NODE)), "readback across a page");
   endtask
 
   task automatic test_case_b();
@@ -1219,15 +1583,15 @@ module cla_upd_tb;
     check(data[1] == 0, "wrap: halted");
   endtask
 
+  // Every writing opcode takes the injection and disarms it; reads and
+  // COMMIT leave it armed
   task automatic test_inject();
     logic [31:0] data;
     clear_done = 1'b1;
     ring_setup(16, 16, 0);
 
-    // ROOT_WR takes no injection; the next table write does
     csr_write(12'h05C, 32'd1);
-    post(make_desc(OP_ROOT_WR, 0, 0, 0, 1, 0, 1));
-    post(make_desc(OP_LEAF_WR, 0, 0, 12, 0, 1, 0), INJECT_SINGLE);
+    post(make_desc(OP_ROOT_WR, 0, 0, 0, 1, 0, 1), INJECT_SINGLE);
     post(make_desc(OP_LEAF_WR, 0, 0, 13, 0, 1, 0));
     doorbell();
     settle("single injection");
@@ -1235,15 +1599,38 @@ module cla_upd_tb;
     check(data == 0, "ECC_INJECT returns to 0");
 
     csr_write(12'h05C, 32'd2);
-    post(make_desc(OP_TBL_RD, 0, 0, 0, 0, 0, 0));
-    post(make_desc(OP_RULE_WR, 1, 0, 5, 1, 0, 1), INJECT_DOUBLE);
+    post(make_read(TBL_LEAF, 0, 0, 13, 0, 64'h0000_0006_0000_0000));
+    post(make_desc(OP_COMMIT, 0, 0, 0, 0, 0, 0));
+    if (OVF_ENTRIES > 0) begin
+      post(make_desc(OP_OVF_WR, 0, 0, OVF_ENTRIES - 1, !model_gen, 1, 1), INJECT_DOUBLE);
+    end else begin
+      post(make_desc(OP_LEAF_WR, 0, 0, 14, 0, 1, 0), INJECT_DOUBLE);
+    end
+    post(make_desc(OP_RULE_WR, 0, 0, 5, !model_gen, 0, 1));
     doorbell();
     settle("double injection");
+
+    csr_write(12'h05C, 32'd1);
+    post(make_read(TBL_COUNTER, 0, 1, 40, 0, 64'h0000_0006_0000_0040));
+    post(make_counter_read(40, 1), INJECT_SINGLE);
+    post(make_desc(OP_ACT_WR, 0, 0, 40, 0, 1, 0));
+    doorbell();
+    settle("counter read injection");
+
+    csr_write(12'h05C, 32'd3);
+    post(make_desc(OP_ACT_WR, 0, 0, 41, 0, 1, 0));
+    doorbell();
+    settle("injection of 3");
   endtask
 
+  // Corrected and uncorrectable readbacks and counter reads: OK completions
+  // with the flags, log entries with the location and syndrome, ECC events
   task automatic test_read_ecc();
     logic [31:0] data;
     desc_t d;
+    log_entry_t entry;
+    counter_t copy_a;
+    counter_t copy_b;
     clear_done = 1'b1;
     ring_setup(16, 16, 0);
     drain_log();
@@ -1251,24 +1638,127 @@ module cla_upd_tb;
     doorbell();
     settle("read ECC setup");
 
-    // Corrected, then uncorrectable: OK completions with the flags
-    read_flags_q.push_back(2'b01);
-    read_flags_q.push_back(2'b10);
+    read_flags_q.push_back('{uncorrectable: 1'b0, corrected: 1'b1, syndrome: 8'h83});
+    read_flags_q.push_back('{uncorrectable: 1'b1, corrected: 1'b1, syndrome: 8'h06});
     d = make_read(TBL_ACTION, 0, 0, 33, 0, 64'h0000_0005_0000_0000);
     post(d);
     expected_cpls[expected_cpls.size()-1].ecc_corrected = 1'b1;
     d.hdr.rdbk_addr = 64'h0000_0005_0000_0040;
     post(d);
     expected_cpls[expected_cpls.size()-1].ecc_uncorrectable = 1'b1;
+    expected_events.push_back(make_event(1'b0, TBL_ACTION));
+    expected_events.push_back(make_event(1'b1, TBL_ACTION));
     doorbell();
     settle("read ECC");
     expect_reg(12'h078, 32'd1, "ECC_CORR_CNT");
     expect_reg(12'h07C, 32'd1, "ECC_UNCORR_CNT");
     csr_read(12'h018, data);
     check(data[3:2] == 2'b11, "ECC interrupts");
-    check_log(LOG_READ_ECC, 2, "read ECC log");
+
+    entry = '0;
+    entry.code = LOG_READ_CORR;
+    entry.table_sel = TBL_ACTION;
+    entry.index = 33;
+    entry.desc_index = 1;
+    entry.syndrome = 8'h83;
+    check_entry(entry, "read correction log");
+    entry.code = LOG_READ_ECC;
+    entry.desc_index = 2;
+    entry.syndrome = 8'h06;
+    check_entry(entry, "read ECC log");
+
+    // A per-generation word keeps its generation in the entry; a counter
+    // read reports the counter table and both copies
+    copy_a = random_counter();
+    copy_b = random_counter();
+    set_counter(9, copy_a, copy_b);
+    read_flags_q.push_back('{uncorrectable: 1'b1, corrected: 1'b0, syndrome: 8'h21});
+    read_flags_q.push_back('{uncorrectable: 1'b0, corrected: 1'b1, syndrome: 8'h9A});
+    read_flags_q.push_back('{uncorrectable: 1'b1, corrected: 1'b0, syndrome: 8'h44});
+    post(make_read(TBL_VIS, tree_last, 0, 5, 1, 64'h0000_0005_0000_0080));
+    expected_cpls[expected_cpls.size()-1].ecc_uncorrectable = 1'b1;
+    post(make_counter_read(9, 1));
+    expected_cpls[expected_cpls.size()-1].ecc_corrected = 1'b1;
+    post(make_read(TBL_COUNTER, 0, 1, 9, 0, 64'h0000_0005_0000_00C0));
+    expected_cpls[expected_cpls.size()-1].ecc_uncorrectable = 1'b1;
+    expected_events.push_back(make_event(1'b1, TBL_VIS));
+    expected_events.push_back(make_event(1'b0, TBL_COUNTER));
+    expected_events.push_back(make_event(1'b1, TBL_COUNTER));
+    doorbell();
+    settle("counter read ECC");
+    check(rdbk_block(64'h0000_0005_0000_00C0) == '0, "counter copy after the clear");
+    expect_reg(12'h078, 32'd2, "ECC_CORR_CNT after the counter read");
+    expect_reg(12'h07C, 32'd3, "ECC_UNCORR_CNT after the counter read");
+
+    entry = '0;
+    entry.code = LOG_READ_ECC;
+    entry.tree = 4'(tree_last);
+    entry.table_sel = TBL_VIS;
+    entry.gen = 1'b1;
+    entry.index = 5;
+    entry.desc_index = 3;
+    entry.syndrome = 8'h21;
+    check_entry(entry, "visibility read log");
+    entry = '0;
+    entry.code = LOG_READ_CORR;
+    entry.table_sel = TBL_COUNTER;
+    entry.stage = CTR_BOTH;
+    entry.index = 9;
+    entry.desc_index = 4;
+    entry.syndrome = 8'h9A;
+    check_entry(entry, "counter read log");
+    entry.code = LOG_READ_ECC;
+    entry.stage = 1;
+    entry.desc_index = 5;
+    entry.syndrome = 8'h44;
+    check_entry(entry, "counter copy read log");
+    expect_reg(12'h06C, 32'h0, "log empty after the reads");
     csr_read(12'h014, data);
     check(data[1] == 0, "read ECC must not halt");
+  endtask
+
+  // A read-and-clear whose completion write fails: the sum waits in the kept
+  // completion and the read is not repeated after RESUME
+  task automatic test_ctr_kept();
+    int unsigned k;
+    logic [31:0] data;
+    cpl_t kept;
+    clear_done = 1'b1;
+    ring_setup(32, 32, 0);
+    post(make_desc(OP_NOP, 0, 0, 0, 0, 0, 0));
+    doorbell();
+    settle("counter start");
+
+    // Sums that wrap in both fields
+    set_counter(77, '{bytes: 48'hFFFF_FFFF_FF00, packets: 40'hFF_FFFF_FFF0},
+                '{bytes: 48'h0000_0000_0234, packets: 40'h00_0000_0025});
+    write_latency = 40;
+    k = host_prod;
+    post(make_counter_read(77, 1));
+    kept = expected_cpls[expected_cpls.size()-1];
+    check(kept.packets == 40'h15 && kept.bytes == 48'h134, "counter sum model does not wrap");
+    write_err_resp[cpl_addr(cpl_index(cpl_checked))] = SLVERR;
+    doorbell();
+    expect_halt(LOG_CPL_AXI, k + 1, "counter read");
+    check(counter_reads == 1, "counter read not executed once");
+    check(counter_value(77, 0) == '0 && counter_value(77, 1) == '0, "counter not cleared");
+    for (int i = 0; i < 4; i++) begin
+      csr_read(12'(12'h0A0 + 4 * i), data);
+      check(data == kept[32*i+:32], $sformatf("counter read: SAVED_CPL%0d", i));
+    end
+    check_log(LOG_CPL_AXI, k, "counter read log");
+
+    // Hits after the clear land in the copies and in the next read
+    set_counter(77, '{bytes: 48'd640, packets: 40'd5}, '{bytes: 48'd64, packets: 40'd1});
+    write_latency = 4;
+    resume_ring();
+    settle("counter read after resume");
+    check(counter_reads == 1, "counter read repeated after RESUME");
+    check(write_count[cpl_addr(k)] == 1, "kept completion not written once");
+    post(make_counter_read(77, 0));
+    doorbell();
+    settle("counter read after the clear");
+    check(counter_reads == 2, "second counter read");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1279,40 +1769,30 @@ module cla_upd_tb;
     clear_done = 1'b0;
     model_gen = 0;
     commits_done = 0;
+    counter_reads = 0;
     ops_seen.delete();
     expected_ops.delete();
     expected_cpls.delete();
+    expected_events.delete();
+    events_seen.delete();
     ops_checked = 0;
     cpl_checked = 0;
     read_log.delete();
     write_count.delete();
     mem.delete();
     tables.delete();
+    counter_copy.delete();
+    expected_counter.delete();
     read_err_beat.delete();
     read_err_resp.delete();
     write_err_resp.delete();
     read_flags_q.delete();
+    read_latency  = 5;
+    write_latency = 4;
+    gen_latency   = 3;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-  endtask
-
-  task automatic run_test(input string name);
-    int unsigned errors_before;
-    errors_before = errors;
-    reset_all();
-    case (name)
-      "opcodes":   test_opcodes();
-      "errors":    test_errors();
-      "fetch_err": test_fetch_err();
-      "case_a":    test_case_a();
-      "case_b":    test_case_b();
-      "wrap":      test_wrap();
-      "inject":    test_inject();
-      "read_ecc":  test_read_ecc();
-      default:     check(0, {"unknown test ", name});
-    endcase
-    $display("[%0d] %s %s", cycle, errors == errors_before ? "done" : "FAILED", name);
   endtask
 
   string test_names[] = '{
@@ -1323,11 +1803,13 @@ module cla_upd_tb;
       "case_b",
       "wrap",
       "inject",
-      "read_ecc"
+      "read_ecc",
+      "ctr_kept"
   };
 
   initial begin
     string name;
+    string run_list[$];
     int unsigned seed;
     csr_awvalid = 1'b0;
     csr_wvalid = 1'b0;
@@ -1338,22 +1820,41 @@ module cla_upd_tb;
     csr_araddr = '0;
     csr_wdata = '0;
     csr_wstrb = '0;
-    read_latency = 5;
-    write_latency = 4;
-    gen_latency = 3;
     ready_percent = 80;
     op_ready_percent = 70;
     rst_n = 1'b0;
     clear_done = 1'b0;
+    tree_mid = NUM_TREES > 2 ? 2 : NUM_TREES - 1;
+    tree_last = NUM_TREES - 1;
 
     if (!$value$plusargs("TEST=%s", name)) name = "all";
     if (name.len() > 4 && name.substr(0, 3) == "upd_") name = name.substr(4, name.len() - 1);
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
 
     if (name == "all") begin
-      foreach (test_names[i]) run_test(test_names[i]);
+      foreach (test_names[i]) run_list.push_back(test_names[i]);
     end else begin
-      run_test(name);
+      run_list.push_back(name);
+    end
+
+    // One call site per test keeps each test body once in the Verilator build
+    foreach (run_list[i]) begin
+      int unsigned errors_before;
+      errors_before = errors;
+      reset_all();
+      case (run_list[i])
+        "opcodes":   test_opcodes();
+        "errors":    test_errors();
+        "fetch_err": test_fetch_err();
+        "case_a":    test_case_a();
+        "case_b":    test_case_b();
+        "wrap":      test_wrap();
+        "inject":    test_inject();
+        "read_ecc":  test_read_ecc();
+        "ctr_kept":  test_ctr_kept();
+        default:     check(0, {"unknown test ", run_list[i]});
+      endcase
+      $display("[%0d] %s %s", cycle, errors == errors_before ? "done" : "FAILED", run_list[i]);
     end
 
     if (errors == 0 && checks > 20) begin
