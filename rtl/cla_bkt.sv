@@ -5,10 +5,12 @@
 // word of the key's generation is read at B0 beside stage 0. The running best
 // then moves from stage to stage by register, so o_best comes out at
 // B0+BUCKET_STAGES+3. Table operations wait in one access register for a
-// cycle in which every SRAM they touch has no lookup.
+// cycle in which every SRAM they touch has no lookup. A scrub reads like a
+// TBL_RD and writes a corrected word back in the next free cycle.
 module cla_bkt
   import cla_pkg::*;
   import cla_ecc_pkg::*;
+  import cla_tree_pkg::*;
 #(
     parameter int unsigned NUM_TREES     = 4,
     parameter int unsigned NODE_STAGES   = 12,
@@ -23,6 +25,7 @@ module cla_bkt
     input  logic                                     i_acc_valid,
     input  acc_op_t                                  i_acc_op,
     output logic                                     o_acc_ready,
+    input  logic                                     i_acc_cancel,
     output logic                                     o_ret_valid,
     output acc_ret_t                                 o_ret,
     output logic                                     o_clear_done
@@ -95,24 +98,41 @@ module cla_bkt
   // ---------------------------------------------------------------------------
   // Access register
   // ---------------------------------------------------------------------------
-  logic                     acc_busy_r;
-  logic                     acc_applied_r;
-  logic                     acc_to_vis_r;
-  logic                     acc_slot_write_r;
-  logic [BUCKET_STAGES-1:0] acc_stage_write_r;
-  logic                     acc_vis_write_r;
-  logic                     acc_read_r;
-  logic [  STAGE_SEL_W-1:0] acc_stage_r;
-  logic                     acc_gen_r;
-  logic [       ADDR_W-1:0] acc_index_r;
-  logic [  SLOT_WORD_W-1:0] acc_slot_word_r;
-  logic [   VIS_WORD_W-1:0] acc_vis_word_r;
+  typedef enum logic [2:0] {
+    ACC_IDLE   = 3'd0,
+    ACC_WAIT   = 3'd1,
+    ACC_READ   = 3'd2,
+    ACC_FIX    = 3'd3,
+    ACC_ENCODE = 3'd4,
+    ACC_RETURN = 3'd5
+  } acc_state_e;
 
-  logic                     acc_load;
-  logic [  SLOT_WORD_W-1:0] slot_encoded;
-  logic [   VIS_WORD_W-1:0] vis_encoded;
-  logic [  SLOT_WORD_W-1:0] slot_flip;
-  logic [   VIS_WORD_W-1:0] vis_flip;
+  acc_state_e                     acc_state_r;
+  logic                           acc_to_vis_r;
+  logic                           acc_slot_write_r;
+  logic     [BUCKET_STAGES-1:0]   acc_stage_write_r;
+  logic                           acc_vis_write_r;
+  logic                           acc_read_r;
+  logic                           acc_scrub_r;
+  logic                           acc_writeback_r;
+  logic     [  STAGE_SEL_W-1:0]   acc_stage_r;
+  logic                           acc_gen_r;
+  logic     [       ADDR_W-1:0]   acc_index_r;
+  logic     [  SLOT_WORD_W-1:0]   acc_slot_word_r;
+  logic     [   VIS_WORD_W-1:0]   acc_vis_word_r;
+  acc_ret_t                       ret_r;
+  acc_ret_t                       ret_nxt;
+
+  logic                           acc_load;
+  logic                           acc_apply;
+  logic                           acc_cancel;
+  logic                           acc_writeback;
+  logic     [       SLOT_W-1:0]   slot_source;
+  logic     [        VIS_W-1:0]   vis_source;
+  logic     [  SLOT_WORD_W-1:0]   slot_encoded;
+  logic     [   VIS_WORD_W-1:0]   vis_encoded;
+  logic     [  SLOT_WORD_W-1:0]   slot_flip;
+  logic     [   VIS_WORD_W-1:0]   vis_flip;
 
   assign acc_load = i_acc_valid && o_acc_ready;
 
@@ -122,17 +142,53 @@ module cla_bkt
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_clear = i_acc_op.clear;
 
+  // A scrub that has not read yet gives way to a cancel
+  assign acc_cancel = i_acc_cancel && acc_state_r == ACC_WAIT && acc_scrub_r &&
+      !acc_writeback_r && !acc_apply;
+
+  assign acc_writeback = acc_state_r == ACC_FIX && acc_scrub_r && ret_nxt.corrected &&
+      !ret_nxt.uncorrectable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_state_r <= ACC_IDLE;
+    end else begin
+      case (acc_state_r)
+        ACC_IDLE: if (acc_load) acc_state_r <= ACC_WAIT;
+        ACC_WAIT: begin
+          if (acc_cancel) acc_state_r <= ACC_RETURN;
+          else if (acc_apply) acc_state_r <= acc_read_r ? ACC_READ : ACC_RETURN;
+        end
+        ACC_READ:   acc_state_r <= ACC_FIX;
+        ACC_FIX:    acc_state_r <= acc_writeback ? ACC_ENCODE : ACC_RETURN;
+        ACC_ENCODE: acc_state_r <= ACC_WAIT;
+        default:    acc_state_r <= ACC_IDLE;
+      endcase
+    end
+  end
+
+  // The encoders take the host's data, or the corrected word of a scrub
+  always_comb begin
+    if (acc_state_r == ACC_ENCODE) begin
+      slot_source = ret_r.data[SLOT_W-1:0];
+      vis_source  = ret_r.data[VIS_W-1:0];
+    end else begin
+      slot_source = i_acc_op.data_a[SLOT_W-1:0];
+      vis_source  = i_acc_op.data_b[VIS_W-1:0];
+    end
+  end
+
   cla_ecc_enc #(
       .DATA_W(SLOT_W)
   ) u_slot_enc (
-      .i_data(i_acc_op.data_a[SLOT_W-1:0]),
+      .i_data(slot_source),
       .o_word(slot_encoded)
   );
 
   cla_ecc_enc #(
       .DATA_W(VIS_W)
   ) u_vis_enc (
-      .i_data(i_acc_op.data_b[VIS_W-1:0]),
+      .i_data(vis_source),
       .o_word(vis_encoded)
   );
 
@@ -140,11 +196,11 @@ module cla_bkt
   always_comb begin
     slot_flip = '0;
     vis_flip  = '0;
-    if (i_acc_op.inject == INJECT_SINGLE || i_acc_op.inject == INJECT_DOUBLE) begin
+    if (acc_load && (i_acc_op.inject == INJECT_SINGLE || i_acc_op.inject == INJECT_DOUBLE)) begin
       slot_flip[0] = 1'b1;
       vis_flip[0]  = 1'b1;
     end
-    if (i_acc_op.inject == INJECT_DOUBLE) begin
+    if (acc_load && i_acc_op.inject == INJECT_DOUBLE) begin
       slot_flip[1] = 1'b1;
       vis_flip[1]  = 1'b1;
     end
@@ -155,12 +211,30 @@ module cla_bkt
       acc_to_vis_r     <= i_acc_op.table_sel == TBL_VIS;
       acc_slot_write_r <= i_acc_op.table_sel == TBL_SLOT && i_acc_op.write_a;
       acc_vis_write_r  <= i_acc_op.write_b;
-      acc_read_r       <= i_acc_op.read;
+      acc_read_r       <= i_acc_op.read || i_acc_op.scrub;
       acc_stage_r      <= i_acc_op.stage[STAGE_SEL_W-1:0];
       acc_gen_r        <= i_acc_op.gen;
       acc_index_r      <= i_acc_op.index[ADDR_W-1:0];
-      acc_slot_word_r  <= slot_encoded ^ slot_flip;
-      acc_vis_word_r   <= vis_encoded ^ vis_flip;
+    end else if (acc_state_r == ACC_ENCODE) begin
+      acc_slot_write_r <= !acc_to_vis_r;
+      acc_vis_write_r  <= acc_to_vis_r;
+      acc_read_r       <= 1'b0;
+    end
+    if (acc_load || acc_state_r == ACC_ENCODE) begin
+      acc_slot_word_r <= slot_encoded ^ slot_flip;
+      acc_vis_word_r  <= vis_encoded ^ vis_flip;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_scrub_r     <= 1'b0;
+      acc_writeback_r <= 1'b0;
+    end else if (acc_load) begin
+      acc_scrub_r     <= i_acc_op.scrub;
+      acc_writeback_r <= 1'b0;
+    end else if (acc_writeback) begin
+      acc_writeback_r <= 1'b1;
     end
   end
 
@@ -173,6 +247,10 @@ module cla_bkt
         acc_stage_write_r[j] <= i_acc_op.table_sel == TBL_SLOT && i_acc_op.write_a &&
             i_acc_op.stage[STAGE_SEL_W-1:0] == STAGE_SEL_W'(j);
       end
+    end else if (acc_state_r == ACC_ENCODE) begin
+      for (int j = 0; j < BUCKET_STAGES; j++) begin
+        acc_stage_write_r[j] <= !acc_to_vis_r && acc_stage_r == STAGE_SEL_W'(j);
+      end
     end
   end
 
@@ -183,7 +261,6 @@ module cla_bkt
   logic                     slot_free;
   logic                     vis_read_touch;
   logic                     vis_free;
-  logic                     acc_apply;
   logic [BUCKET_STAGES-1:0] stage_apply;
   logic [              1:0] vis_apply;
 
@@ -196,7 +273,7 @@ module cla_bkt
   // needs a cycle without any visibility read. A write needs only its SRAM.
   assign vis_free = vis_read_touch ? !vis_lookup_read : !(vis_lookup_read && i_in.gen == acc_gen_r);
 
-  assign acc_apply = acc_busy_r && !acc_applied_r
+  assign acc_apply = acc_state_r == ACC_WAIT
                      && (!slot_touch || slot_free)
                      && (!(acc_vis_write_r || vis_read_touch) || vis_free);
 
@@ -209,17 +286,14 @@ module cla_bkt
   end
 
   // Return: a write reports in the cycle after it lands, a read once corrected
-  logic                         read_1_r;
-  logic                         read_2_r;
-  logic                         ret_valid_r;
-  acc_ret_t                     ret_r;
   logic     [       SLOT_W-1:0] stage_read_data          [BUCKET_STAGES];
   logic     [BUCKET_STAGES-1:0] stage_read_corrected;
   logic     [BUCKET_STAGES-1:0] stage_read_uncorrectable;
+  logic     [   SYNDROME_W-1:0] stage_read_syndrome      [BUCKET_STAGES];
   logic     [        VIS_W-1:0] vis_data;
   logic                         vis_corrected;
   logic                         vis_uncorrectable;
-  acc_ret_t                     ret_nxt;
+  logic     [   SYNDROME_W-1:0] vis_first;
 
   always_comb begin
     ret_nxt = '0;
@@ -227,43 +301,27 @@ module cla_bkt
       ret_nxt.data[VIS_W-1:0] = vis_data;
       ret_nxt.corrected       = vis_corrected;
       ret_nxt.uncorrectable   = vis_uncorrectable;
+      ret_nxt.syndrome        = vis_first;
     end else begin
       ret_nxt.data[SLOT_W-1:0] = stage_read_data[acc_stage_r];
       ret_nxt.corrected        = stage_read_corrected[acc_stage_r];
       ret_nxt.uncorrectable    = stage_read_uncorrectable[acc_stage_r];
+      ret_nxt.syndrome         = stage_read_syndrome[acc_stage_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc_busy_r    <= 1'b0;
-      acc_applied_r <= 1'b0;
-      read_1_r      <= 1'b0;
-      read_2_r      <= 1'b0;
-      ret_valid_r   <= 1'b0;
-    end else begin
-      read_1_r    <= acc_apply && acc_read_r;
-      read_2_r    <= read_1_r;
-      ret_valid_r <= (acc_apply && !acc_read_r) || read_2_r;
-      if (acc_load) begin
-        acc_busy_r    <= 1'b1;
-        acc_applied_r <= 1'b0;
-      end else if (ret_valid_r) begin
-        acc_busy_r    <= 1'b0;
-        acc_applied_r <= 1'b0;
-      end else if (acc_apply) begin
-        acc_applied_r <= 1'b1;
-      end
+    if (acc_load) begin
+      ret_r <= '0;
+    end else if (acc_state_r == ACC_FIX) begin
+      ret_r <= ret_nxt;
+    end else if (acc_cancel) begin
+      ret_r.cancelled <= 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (read_2_r) ret_r <= ret_nxt;
-    else if (acc_apply) ret_r <= '0;
-  end
-
-  assign o_acc_ready = clear_done_r && !acc_busy_r;
-  assign o_ret_valid = ret_valid_r;
+  assign o_acc_ready = clear_done_r && acc_state_r == ACC_IDLE;
+  assign o_ret_valid = acc_state_r == ACC_RETURN;
   assign o_ret       = ret_r;
 
   // ---------------------------------------------------------------------------
@@ -340,15 +398,20 @@ module cla_bkt
       .o_uncorrectable(vis_uncorrectable)
   );
 
+  assign vis_first = first_syndrome(VIS_W, 64'(vis_syndrome_r));
+
   // ---------------------------------------------------------------------------
   // Lookup head, B0 to B0+3
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic valid;
-    logic leaf;
-    logic error;
-    logic malformed;
-    logic corrected;
+    logic              valid;
+    logic              leaf;
+    logic              error;
+    logic              malformed;
+    logic              corrected;
+    logic              gen;
+    logic [ADDR_W-1:0] bucket;
+    err_loc_t          loc;
   } head_t;
 
   head_t             head_1_r;
@@ -357,6 +420,7 @@ module cla_bkt
   logic  [VIS_W-1:0] head_visible_r;
   head_t             head_in;
   best_t             head_best_nxt;
+  err_loc_t          vis_loc;
 
   always_comb begin
     head_in.valid     = i_in.valid;
@@ -364,14 +428,33 @@ module cla_bkt
     head_in.error     = i_in.valid && (i_in.error || bad_bucket);
     head_in.malformed = i_in.valid && (i_in.error ? i_in.malformed : bad_bucket);
     head_in.corrected = i_in.valid && i_in.corrected;
+    head_in.gen       = i_in.gen;
+    head_in.bucket    = i_in.bucket[ADDR_W-1:0];
+    head_in.loc       = i_in.loc;
+    if (bad_bucket) begin
+      head_in.loc = '0;
+      head_in.loc.table_sel = TBL_LEAF;
+    end
   end
 
+  // The tree's words come before the visibility word
   always_comb begin
+    vis_loc           = '0;
+    vis_loc.table_sel = TBL_VIS;
+    vis_loc.gen       = head_2_r.gen;
+    vis_loc.index     = 16'(head_2_r.bucket);
+    vis_loc.syndrome  = vis_first;
+
     head_best_nxt           = '0;
     head_best_nxt.valid     = head_2_r.valid;
     head_best_nxt.error     = head_2_r.error || (head_2_r.leaf && vis_uncorrectable);
     head_best_nxt.malformed = head_2_r.malformed;
     head_best_nxt.corrected = head_2_r.corrected || (head_2_r.leaf && vis_corrected);
+    if (head_2_r.error || head_2_r.corrected) head_best_nxt.loc = head_2_r.loc;
+    if (head_2_r.leaf && !head_2_r.error &&
+        (vis_uncorrectable || (vis_corrected && !head_2_r.corrected))) begin
+      head_best_nxt.loc = vis_loc;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -419,7 +502,8 @@ module cla_bkt
         .i_acc_word          (acc_slot_word_r),
         .o_read_data         (stage_read_data[j]),
         .o_read_corrected    (stage_read_corrected[j]),
-        .o_read_uncorrectable(stage_read_uncorrectable[j])
+        .o_read_uncorrectable(stage_read_uncorrectable[j]),
+        .o_read_syndrome     (stage_read_syndrome[j])
     );
   end
 
@@ -450,11 +534,10 @@ module cla_bkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_valid |-> 32'(i_acc_op.index) < BUCKETS);
 
-  // A read writes nothing, a visibility op names no slot word, and every op does something
+  // One kind per op, and a visibility op names no slot word
   a_op_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_acc_valid |-> (i_acc_op.read || i_acc_op.write_a || i_acc_op.write_b)
-                      && !(i_acc_op.read && (i_acc_op.write_a || i_acc_op.write_b))
+      i_acc_valid |-> $onehot({i_acc_op.read, i_acc_op.write_a || i_acc_op.write_b, i_acc_op.scrub})
                       && !(i_acc_op.table_sel == TBL_VIS && i_acc_op.write_a));
 
   a_malformed_is_error :
@@ -469,8 +552,12 @@ module cla_bkt
   a_ret_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
 
-  a_ret_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |-> acc_busy_r);
+  a_writeback_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_writeback |-> !acc_writeback_r);
+
+  a_cancel_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_cancel |=> o_ret_valid && o_ret.cancelled);
 
   a_best_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid |-> ##(bkt_lat(

@@ -10,6 +10,7 @@
 module cla_bkt_stage
   import cla_pkg::*;
   import cla_ecc_pkg::*;
+  import cla_tree_pkg::*;
 #(
     parameter  int unsigned STAGE       = 0,
     parameter  int unsigned DEPTH       = 1536,
@@ -35,7 +36,8 @@ module cla_bkt_stage
     input  logic  [SLOT_WORD_W-1:0] i_acc_word,
     output logic  [     SLOT_W-1:0] o_read_data,
     output logic                    o_read_corrected,
-    output logic                    o_read_uncorrectable
+    output logic                    o_read_uncorrectable,
+    output logic  [ SYNDROME_W-1:0] o_read_syndrome
 );
 
   localparam int unsigned CHECK_W = ecc_check_w(SLOT_W);
@@ -111,10 +113,18 @@ module cla_bkt_stage
       .o_syndrome(syndrome)
   );
 
+  // Bucket of the lookup, kept for the error location at the merge
+  logic [ADDR_W-1:0] bucket_1_r;
+  logic [ADDR_W-1:0] bucket_2_r;
+  logic [ADDR_W-1:0] bucket_3_r;
+
   always_ff @(posedge i_clk) begin
     syndrome_r <= syndrome;
     stored_r   <= ram_rdata[SLOT_W-1:0];
     key_r      <= i_key;
+    bucket_1_r <= i_bucket;
+    bucket_2_r <= bucket_1_r;
+    bucket_3_r <= bucket_2_r;
   end
 
   // Correction and chunk compares
@@ -135,6 +145,7 @@ module cla_bkt_stage
   assign o_read_data          = slot;
   assign o_read_corrected     = corrected;
   assign o_read_uncorrectable = uncorrectable;
+  assign o_read_syndrome      = first_syndrome(SLOT_W, 64'(syndrome_r));
 
   logic match;
 
@@ -151,6 +162,7 @@ module cla_bkt_stage
   logic                    valid_r;
   logic                    corrected_r;
   logic                    uncorrectable_r;
+  logic [  SYNDROME_W-1:0] syndrome_first_r;
 
   always_ff @(posedge i_clk) begin
     prio_r          <= slot[SLOT_PRIO_OFF+:PRIO_W];
@@ -159,13 +171,23 @@ module cla_bkt_stage
     valid_r         <= slot[SLOT_VALID_OFF];
     corrected_r     <= corrected;
     uncorrectable_r <= uncorrectable;
+    syndrome_first_r <= o_read_syndrome;
   end
 
   // Merge; on equal {prio, rule_id} the earlier stage keeps the best
-  logic  candidate;
-  logic  better;
-  best_t best_nxt;
-  best_t best_r;
+  logic     candidate;
+  logic     better;
+  err_loc_t here_loc;
+  best_t    best_nxt;
+  best_t    best_r;
+
+  always_comb begin
+    here_loc           = '0;
+    here_loc.table_sel = TBL_SLOT;
+    here_loc.stage     = LEVEL_W'(STAGE);
+    here_loc.index     = 16'(bucket_3_r);
+    here_loc.syndrome  = syndrome_first_r;
+  end
 
   assign candidate = merge_select && visible && valid_r && match && !uncorrectable_r;
   assign better = !i_prev.hit || {prio_r, rule_id_r} < {i_prev.prio, i_prev.rule_id};
@@ -175,6 +197,9 @@ module cla_bkt_stage
     if (merge_select) begin
       best_nxt.error     = i_prev.error || uncorrectable_r;
       best_nxt.corrected = i_prev.corrected || corrected_r;
+      if (!i_prev.error && (uncorrectable_r || (corrected_r && !i_prev.corrected))) begin
+        best_nxt.loc = here_loc;
+      end
     end
     if (candidate && better) begin
       best_nxt.hit     = 1'b1;

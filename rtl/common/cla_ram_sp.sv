@@ -1,18 +1,27 @@
 // Single-port RAM: flops up to FLOP_BITS_MAX bits, fakeram7 macros above
 //
 // A read returns its word on the next cycle, and o_rdata holds it until the
-// next read. A write leaves o_rdata alone. Large arrays are tiled from one
-// macro type, picked at elaboration for the fewest unused bits and then the
-// fewest macros. The row of the last read selects the read data.
+// next read. Large arrays are tiled from one macro type, picked at elaboration
+// for the fewest unused bits and then the fewest macros. The row of the last
+// read selects the read data.
+//
+// With WRITE_ADDR set, the flop form decodes a write from i_waddr, so a late
+// read address stays off the enables of its words. The macros have one
+// address, so i_addr must carry the write address too. The flop form
+// registers the read address and selects the word after the edge, as a macro
+// does, so a later write to the word last read shows on o_rdata. A macro
+// output keeps the old word.
 module cla_ram_sp #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 256,
-    localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned DEPTH      = 256,
+    parameter  bit          WRITE_ADDR = 1'b0,
+    localparam int unsigned ADDR_W     = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_cs,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ADDR_W-1:0] i_waddr = '0,
     input  logic [ WIDTH-1:0] i_wdata,
     output logic [ WIDTH-1:0] o_rdata
 );
@@ -56,21 +65,46 @@ module cla_ram_sp #(
     return best;
   endfunction
 
+  localparam bit FLOPS = WIDTH * DEPTH <= FLOP_BITS_MAX;
+
   if (WIDTH < 1 || DEPTH < 1) begin : g_bad_size
     $error("cla_ram_sp needs WIDTH and DEPTH of at least 1");
   end
 
-  if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
-    logic [WIDTH-1:0] rdata_r;
+  logic [ADDR_W-1:0] write_addr;
 
-    // An address past DEPTH reads zero, so the netlist has a defined value
+  if (WRITE_ADDR) begin : g_write_addr
+    assign write_addr = i_waddr;
+  end else begin : g_shared_addr
+    assign write_addr = i_addr;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_waddr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_waddr = ^i_waddr;
+  end
+
+  if (FLOPS) begin : g_flops
+    logic [ WIDTH-1:0] mem        [DEPTH];
+    logic [ADDR_W-1:0] read_addr_r;
+    logic              write_r;
+    logic [ADDR_W-1:0] write_addr_r;
+    logic [ WIDTH-1:0] write_data_r;
+
+    // A write lands one cycle after its request, so a late write enable
+    // drives one register and not the enable of every word. A read in the
+    // next cycle still finds the new word, because the word is selected after
+    // the edge that lands it.
     always_ff @(posedge i_clk) begin
-      if (i_cs && i_we) mem[i_addr] <= i_wdata;
-      if (i_cs && !i_we) rdata_r <= 32'(i_addr) < DEPTH ? mem[i_addr] : '0;
+      write_r      <= i_cs && i_we;
+      write_addr_r <= write_addr;
+      write_data_r <= i_wdata;
+      if (write_r) mem[write_addr_r] <= write_data_r;
+      if (i_cs && !i_we) read_addr_r <= i_addr;
     end
 
-    assign o_rdata = rdata_r;
+    // An address past DEPTH reads zero, so the netlist has a defined value
+    assign o_rdata = 32'(read_addr_r) < DEPTH ? mem[read_addr_r] : '0;
 
   end else begin : g_macros
     localparam int unsigned MACRO = pick_macro();
@@ -197,8 +231,17 @@ module cla_ram_sp #(
   a_addr_range :
   assert property (@(posedge i_clk) checking && i_cs |-> 32'(i_addr) < DEPTH);
 
-  a_read_hold :
-  assert property (@(posedge i_clk) checking && !(i_cs && !i_we) |=> $stable(o_rdata));
+  a_write_addr :
+  assert property (@(posedge i_clk) checking && i_cs && i_we |-> write_addr == i_addr);
+
+  if (FLOPS) begin : g_flops_hold
+    a_read_hold :
+    assert property (@(posedge i_clk) checking && !(i_cs && !i_we) &&
+        !(g_flops.write_r && g_flops.write_addr_r == g_flops.read_addr_r) |=> $stable(o_rdata));
+  end else begin : g_macros_hold
+    a_read_hold :
+    assert property (@(posedge i_clk) checking && !(i_cs && !i_we) |=> $stable(o_rdata));
+  end
 `endif
 
 endmodule

@@ -1,18 +1,19 @@
 // Unit testbench of the bucket unit
 //
-// +TEST selects bkt_random, bkt_ecc or bkt_access_under_traffic. The reference
+// +TEST selects bkt_random, bkt_ecc, bkt_access_under_traffic or bkt_scrub. The reference
 // model keeps its own copy of every slot and visibility word and checks each
 // lookup by a linear pass over the selected slots of its bucket, following the
 // slot layout and match rules of the interface specification. Stimulus is
 // driven and outputs are sampled on the falling edge.
-module cla_bkt_tb;
+module cla_bkt_tb
   import cla_pkg::*;
   import cla_match_pkg::*;
   import cla_layout_pkg::*;
-
-  parameter int unsigned NUM_TREES = 4;
-  parameter int unsigned NODE_STAGES = 12;
-  parameter int unsigned BUCKET_STAGES = 8;
+#(
+    parameter int unsigned NUM_TREES     = 4,
+    parameter int unsigned NODE_STAGES   = 12,
+    parameter int unsigned BUCKET_STAGES = 8
+);
 
   localparam int unsigned BUCKETS = RULE_SLOTS / (NUM_TREES * BUCKET_STAGES);
   localparam int unsigned LAT = BUCKET_STAGES + 3;
@@ -31,6 +32,7 @@ module cla_bkt_tb;
   logic acc_valid;
   acc_op_t acc_op;
   logic acc_ready;
+  logic acc_cancel;
   logic ret_valid;
   acc_ret_t ret;
   logic clear_done;
@@ -49,6 +51,7 @@ module cla_bkt_tb;
       .i_acc_valid (acc_valid),
       .i_acc_op    (acc_op),
       .o_acc_ready (acc_ready),
+      .i_acc_cancel(acc_cancel),
       .o_ret_valid (ret_valid),
       .o_ret       (ret),
       .o_clear_done(clear_done)
@@ -131,6 +134,32 @@ module cla_bkt_tb;
   vis_word_t model_vis[2][BUCKETS];
   byte model_vis_fault[2][BUCKETS];
 
+  // Syndrome of segment 0 after the injected flips of data bit 0 (position
+  // 3) and data bit 1 (position 5): the Hamming bits, then the overall parity
+  function automatic logic [SYNDROME_W-1:0] injected_syndrome(input int data_bits,
+                                                              input int fault);
+    int seg_bits;
+    int hamming;
+    seg_bits = data_bits < 64 ? data_bits : 64;
+    hamming = 0;
+    while ((1 << hamming) < seg_bits + hamming + 1) hamming++;
+    if (fault == 1) return SYNDROME_W'((1 << hamming) | 3);
+    if (fault == 2) return SYNDROME_W'(3 ^ 5);
+    return '0;
+  endfunction
+
+  function automatic err_loc_t word_loc(input table_e table_sel, input bit gen, input int stage,
+                                        input int b, input int fault, input int data_bits);
+    err_loc_t loc;
+    loc = '0;
+    loc.table_sel = table_sel;
+    loc.gen = gen;
+    loc.stage = LEVEL_W'(stage);
+    loc.index = 16'(b);
+    loc.syndrome = injected_syndrome(data_bits, fault);
+    return loc;
+  endfunction
+
   task automatic model_clear();
     for (int s = 0; s < int'(BUCKET_STAGES); s++) begin
       for (int b = 0; b < int'(BUCKETS); b++) begin
@@ -208,6 +237,7 @@ module cla_bkt_tb;
     if (!look.valid) return result;
     result.valid = 1'b1;
     result.corrected = look.corrected;
+    if (look.error || look.corrected) result.loc = look.loc;
     if (look.error) begin
       result.error = 1'b1;
       result.malformed = look.malformed;
@@ -217,13 +247,29 @@ module cla_bkt_tb;
     if (int'(look.bucket) >= int'(BUCKETS)) begin
       result.error = 1'b1;
       result.malformed = 1'b1;
+      result.loc = '0;
+      result.loc.table_sel = TBL_LEAF;
       return result;
     end
     b = int'(look.bucket);
-    if (model_vis_fault[look.gen][b] == 2) result.error = 1'b1;
-    if (model_vis_fault[look.gen][b] == 1) result.corrected = 1'b1;
+    // The tree's words come first, then the visibility word, then the slots
+    // in stage order: an error location wins over a corrected one
+    if (model_vis_fault[look.gen][b] == 2) begin
+      result.error = 1'b1;
+      result.loc = word_loc(TBL_VIS, look.gen, 0, b, 2, BUCKET_STAGES);
+    end
+    if (model_vis_fault[look.gen][b] == 1) begin
+      if (!result.corrected) result.loc = word_loc(TBL_VIS, look.gen, 0, b, 1, BUCKET_STAGES);
+      result.corrected = 1'b1;
+    end
     for (int s = 0; s < int'(BUCKET_STAGES); s++) begin
       if (!look.slot_mask[s]) continue;
+      if (model_slot_fault[s][b] == 2 && !result.error) begin
+        result.loc = word_loc(TBL_SLOT, 1'b0, s, b, 2, SLOT_W);
+      end
+      if (model_slot_fault[s][b] == 1 && !result.error && !result.corrected) begin
+        result.loc = word_loc(TBL_SLOT, 1'b0, s, b, 1, SLOT_W);
+      end
       if (model_slot_fault[s][b] == 2) result.error = 1'b1;
       if (model_slot_fault[s][b] == 1) result.corrected = 1'b1;
       if (model_slot_fault[s][b] == 2) continue;
@@ -431,6 +477,7 @@ module cla_bkt_tb;
   // ---------------------------------------------------------------------------
   int blocked_bucket;
   bit op_busy;
+  bit all_hits;
 
   task automatic run_op(input acc_op_t op, output acc_ret_t result);
     int waited;
@@ -525,9 +572,10 @@ module cla_bkt_tb;
     expected.data[SLOT_W-1:0] = model_slot[stage][b];
     expected.corrected = model_slot_fault[stage][b] == 1;
     expected.uncorrectable = model_slot_fault[stage][b] == 2;
+    expected.syndrome = injected_syndrome(SLOT_W, model_slot_fault[stage][b]);
     if (expected.uncorrectable) begin
-      check(result.uncorrectable && !result.corrected, $sformatf(
-            "slot %0d/%0d read: uncorrectable word not flagged", stage, b));
+      check(result.uncorrectable && !result.corrected && result.syndrome === expected.syndrome,
+            $sformatf("slot %0d/%0d read: uncorrectable word not flagged", stage, b));
     end else begin
       check(result == expected, $sformatf(
             "slot %0d/%0d read: got %h/%b%b want %h/%b%b",
@@ -557,9 +605,10 @@ module cla_bkt_tb;
     expected.data[BUCKET_STAGES-1:0] = model_vis[gen][b];
     expected.corrected = model_vis_fault[gen][b] == 1;
     expected.uncorrectable = model_vis_fault[gen][b] == 2;
+    expected.syndrome = injected_syndrome(BUCKET_STAGES, model_vis_fault[gen][b]);
     if (expected.uncorrectable) begin
-      check(result.uncorrectable && !result.corrected, $sformatf(
-            "visibility %0d/%0d read: uncorrectable word not flagged", gen, b));
+      check(result.uncorrectable && !result.corrected && result.syndrome === expected.syndrome,
+            $sformatf("visibility %0d/%0d read: uncorrectable word not flagged", gen, b));
     end else begin
       check(result == expected, $sformatf(
             "visibility %0d/%0d read: got %h/%b%b want %h/%b%b",
@@ -614,9 +663,16 @@ module cla_bkt_tb;
       look.malformed = look.error && $urandom_range(1) == 1;
       look.corrected = $urandom_range(99) < 5;
       look.slot_mask = $urandom_range(99) < full_mask_percent ? '1 : MASK_W'($urandom);
+      if (look.error || look.corrected) look.loc = err_loc_t'({$urandom, $urandom});
+      if (all_hits) begin
+        look.hit = 1'b1;
+        look.error = 1'b0;
+        look.malformed = 1'b0;
+        look.slot_mask = '1;
+      end
       b = pick_bucket();
       if (op_busy && b == blocked_bucket) b = (b + 1) % BUCKETS;
-      if (BUCKETS < 65536 && $urandom_range(99) < 2) begin
+      if (BUCKETS < 65536 && $urandom_range(99) < 2 && !all_hits) begin
         b = $urandom_range(65535, BUCKETS);
         look.bucket = BUCKET_W'(b);
       end else begin
@@ -762,6 +818,155 @@ module cla_bkt_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scrubs
+  // ---------------------------------------------------------------------------
+  int unsigned count_scrub[3];
+
+  function automatic acc_op_t scrub_op(input bit to_vis, input int stage, input bit gen,
+                                       input int b);
+    acc_op_t op;
+    op = '0;
+    op.table_sel = to_vis ? TBL_VIS : TBL_SLOT;
+    op.stage = to_vis ? '0 : LEVEL_W'(stage);
+    op.gen = to_vis && gen;
+    op.index = 16'(b);
+    op.scrub = 1'b1;
+    return op;
+  endfunction
+
+  // A corrected word is written back clean, an uncorrectable one is left
+  task automatic scrub_word(input bit to_vis, input int stage, input bit gen, input int b);
+    acc_ret_t result;
+    int fault;
+    int bits;
+    fault = to_vis ? model_vis_fault[gen][b] : model_slot_fault[stage][b];
+    bits = to_vis ? BUCKET_STAGES : SLOT_W;
+    guard_bucket(b);
+    run_op(scrub_op(to_vis, stage, gen, b), result);
+    check(result.corrected === (fault == 1) && result.uncorrectable === (fault == 2) &&
+          !result.cancelled && result.syndrome === injected_syndrome(bits, fault), $sformatf(
+          "scrub %s stage %0d gen %0d bucket %0d: flags %b%b%b syndrome %h, fault %0d",
+          to_vis ? "vis" : "slot", stage, gen, b, result.cancelled, result.corrected,
+          result.uncorrectable, result.syndrome, fault));
+    count_scrub[fault]++;
+    if (fault == 1) begin
+      if (to_vis) model_vis_fault[gen][b] = 0;
+      else model_slot_fault[stage][b] = 0;
+    end
+    release_bucket();
+  endtask
+
+  // A cancel in the first cycle after the scrub was taken, while lookups keep
+  // every slot SRAM busy, or a cancel after the read with no lookups
+  task automatic scrub_cancel(input bit to_vis, input int stage, input bit gen, input int b,
+                              input bit busy);
+    int waited;
+    int fault;
+    fault = to_vis ? model_vis_fault[gen][b] : model_slot_fault[stage][b];
+    guard_bucket(b);
+    all_hits = busy;
+    load_percent = 100;
+    traffic_on = busy;
+    repeat (LAT + 2) @(negedge clk);
+    while (!acc_ready) @(negedge clk);
+    acc_op = scrub_op(to_vis, stage, gen, b);
+    acc_valid = 1'b1;
+    @(negedge clk);
+    acc_valid = 1'b0;
+    acc_op = '0;
+    if (!busy) @(negedge clk);
+    acc_cancel = 1'b1;
+    @(negedge clk);
+    acc_cancel = 1'b0;
+    waited = 0;
+    while (!ret_valid && waited < int'(OP_TIMEOUT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (busy) begin
+      check(waited <= 1 && ret.cancelled === 1'b1 && !ret.corrected && !ret.uncorrectable,
+            $sformatf("cancel of a waiting scrub: return %0d cycles later, cancelled %b",
+                      waited + 1, ret.cancelled));
+    end else begin
+      check(ret_valid && ret.cancelled === 1'b0 && ret.corrected === (fault == 1),
+            $sformatf("cancel after the read: cancelled %b corrected %b, fault %0d",
+                      ret.cancelled, ret.corrected, fault));
+      if (fault == 1) begin
+        if (to_vis) model_vis_fault[gen][b] = 0;
+        else model_slot_fault[stage][b] = 0;
+      end
+    end
+    @(negedge clk);
+    traffic_on = 1'b0;
+    all_hits = 1'b0;
+    repeat (LAT + 2) @(negedge clk);
+    release_bucket();
+  endtask
+
+  task automatic test_scrub();
+    int b;
+    populate(12, INJECT_NONE);
+    for (int n = 0; n < 4 * int'(BUCKET_STAGES); n++) begin
+      b = used_buckets[$urandom_range(used_buckets.size()-1)];
+      write_rule(n % BUCKET_STAGES, b, 1'b1, 1'b0, 1'b0, bucket_slot(n % BUCKET_STAGES, b), '0,
+                 n % 3 == 0 ? INJECT_DOUBLE : INJECT_SINGLE);
+    end
+    for (int n = 0; n < 8; n++) begin
+      b = used_buckets[$urandom_range(used_buckets.size()-1)];
+      write_rule(0, b, 1'b0, 1'b1, 1'(n % 2), '0, random_vis(),
+                 n % 3 == 0 ? INJECT_DOUBLE : INJECT_SINGLE);
+    end
+
+    // Every word of the used buckets while keys flow, then read back
+    load_percent = 85;
+    full_mask_percent = 40;
+    traffic_on = 1'b1;
+    for (int n = 0; n < used_buckets.size(); n++) begin
+      for (int s = 0; s < int'(BUCKET_STAGES); s++) scrub_word(1'b0, s, 1'b0, used_buckets[n]);
+      scrub_word(1'b1, 0, 1'b0, used_buckets[n]);
+      scrub_word(1'b1, 0, 1'b1, used_buckets[n]);
+    end
+    read_back(60);
+    traffic_on = 1'b0;
+    repeat (LAT + 2) @(negedge clk);
+    run_traffic(2000, 75, 30);
+
+    // Host writes and scrubs of one word in the orders the block allows
+    for (int n = 0; n < 4; n++) begin
+      int stage;
+      b = used_buckets[n];
+      stage = $urandom_range(BUCKET_STAGES - 1);
+
+      // Cancelled while waiting, the word stays as it was until the host write
+      write_rule(stage, b, 1'b1, 1'b0, 1'b0, bucket_slot(stage, b), '0, INJECT_SINGLE);
+      scrub_cancel(1'b0, stage, 1'b0, b, 1'b1);
+      read_slot(stage, b);
+      write_rule(stage, b, 1'b1, 1'b0, 1'b0, random_slot(), '0, INJECT_NONE);
+      read_slot(stage, b);
+
+      // A cancel after the read is ignored
+      write_rule(0, b, 1'b0, 1'b1, 1'(n % 2), '0, random_vis(), INJECT_SINGLE);
+      scrub_cancel(1'b1, 0, 1'(n % 2), b, 1'b0);
+      read_vis(1'(n % 2), b);
+
+      // Write-back first, then the host write
+      write_rule(stage, b, 1'b1, 1'b0, 1'b0, bucket_slot(stage, b), '0, INJECT_SINGLE);
+      scrub_word(1'b0, stage, 1'b0, b);
+      write_rule(stage, b, 1'b1, 1'b0, 1'b0, random_slot(), '0, INJECT_NONE);
+      read_slot(stage, b);
+
+      // Host write first, then a scrub of the clean word
+      write_rule(0, b, 1'b0, 1'b1, 1'b0, '0, random_vis(), INJECT_NONE);
+      scrub_word(1'b1, 0, 1'b0, b);
+      read_vis(1'b0, b);
+    end
+    run_traffic(1500, 75, 30);
+    check(count_scrub[1] >= 10 && count_scrub[2] >= 5 && count_scrub[0] >= 50, $sformatf(
+          "coverage: scrubs clean %0d, corrected %0d, uncorrectable %0d",
+          count_scrub[0], count_scrub[1], count_scrub[2]));
+  endtask
+
   task automatic test_random();
     read_back(20);
     populate(24, INJECT_NONE);
@@ -829,6 +1034,9 @@ module cla_bkt_tb;
     longest_op = 0;
     blocked_bucket = -1;
     op_busy = 1'b0;
+    all_hits = 1'b0;
+    acc_cancel = 1'b0;
+    foreach (count_scrub[i]) count_scrub[i] = 0;
     load_percent = 0;
     full_mask_percent = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bkt_random";
@@ -842,6 +1050,7 @@ module cla_bkt_tb;
       "bkt_random": test_random();
       "bkt_ecc": test_ecc();
       "bkt_access_under_traffic": test_access_under_traffic();
+      "bkt_scrub": test_scrub();
       default: $fatal(1, "cla_bkt_tb: unknown test %s", test_name);
     endcase
 

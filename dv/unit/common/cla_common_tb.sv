@@ -382,33 +382,42 @@ module cla_common_tb;
   // ---------------------------------------------------------------------------
   // RAM wrappers against a behavioral array
   // ---------------------------------------------------------------------------
-  localparam int SP_CASES = 6;
-  localparam int SP_WIDTHS[SP_CASES] = '{16, 39, 137, 250, 466, 200};
-  localparam int SP_DEPTHS[SP_CASES] = '{32, 2048, 436, 1536, 436, 40};
+  localparam int SP_CASES = 8;
+  localparam int SP_WIDTHS[SP_CASES] = '{16, 39, 137, 250, 466, 200, 30, 139};
+  localparam int SP_DEPTHS[SP_CASES] = '{32, 2048, 436, 1536, 436, 40, 32, 32};
+  localparam bit SP_SPLIT[SP_CASES] = '{0, 0, 0, 0, 0, 0, 1, 1};
   localparam int DP_CASES = 5;
   localparam int DP_WIDTHS[DP_CASES] = '{16, 200, 46, 64, 72};
   localparam int DP_DEPTHS[DP_CASES] = '{32, 128, 96, 300, 100};
   localparam int RAM_CYCLES = 4000;
 
+  // Arrays of up to 4,096 bits are flops, which land a write one cycle late
+  // and show it on the read data of the word last read
+  localparam int FLOP_BITS_MAX = 4096;
+
   for (genvar n = 0; n < SP_CASES; n++) begin : g_sp
     localparam int W = SP_WIDTHS[n];
     localparam int D = SP_DEPTHS[n];
     localparam int AW = D > 1 ? $clog2(D) : 1;
+    localparam bit FLOPS = W * D <= FLOP_BITS_MAX;
 
     logic          cs;
     logic          we;
     logic [AW-1:0] addr;
+    logic [AW-1:0] waddr;
     logic [ W-1:0] wdata;
     logic [ W-1:0] rdata;
 
     cla_ram_sp #(
-        .WIDTH(W),
-        .DEPTH(D)
+        .WIDTH     (W),
+        .DEPTH     (D),
+        .WRITE_ADDR(SP_SPLIT[n])
     ) u_ram (
         .i_clk  (clk),
         .i_cs   (cs),
         .i_we   (we),
         .i_addr (addr),
+        .i_waddr(waddr),
         .i_wdata(wdata),
         .o_rdata(rdata)
     );
@@ -416,24 +425,45 @@ module cla_common_tb;
     initial begin
       logic [W-1:0] model[D];
       bit known[D];
+      logic [W-1:0] landed[D];
+      bit landed_known[D];
       logic [W-1:0] expected;
       bit expected_known;
+      int read_addr;
+      int write_cycle[$];
+      int write_addr[$];
+      logic [W-1:0] write_data[$];
       int id;
       int hot;
       id = 100 + n;
       cs = 1'b0;
       we = 1'b0;
       addr = '0;
+      waddr = '0;
       wdata = '0;
       expected = '0;
       expected_known = 1'b0;
+      read_addr = -1;
       foreach (known[a]) known[a] = 1'b0;
+      foreach (landed_known[a]) landed_known[a] = 1'b0;
       wait (started);
       if (run_ram) begin
         // Fill half the words, then mix reads, writes and idle cycles
         for (int cycle = 0; cycle < D / 2 + RAM_CYCLES; cycle++) begin
           int op;
+          int target;
           @(negedge clk);
+          while (write_cycle.size() > 0 && write_cycle[0] <= cycle - 2) begin
+            void'(write_cycle.pop_front());
+            landed[write_addr[0]] = write_data[0];
+            landed_known[write_addr[0]] = 1'b1;
+            void'(write_addr.pop_front());
+            void'(write_data.pop_front());
+          end
+          if (FLOPS && read_addr >= 0) begin
+            expected = landed[read_addr];
+            expected_known = landed_known[read_addr];
+          end
           if (expected_known) begin
             check(rdata === expected, $sformatf(
                   "sp %0dx%0d cycle %0d: read %h, expected %h", W, D, cycle, rdata, expected));
@@ -442,16 +472,23 @@ module cla_common_tb;
           hot = $urandom_range(7);
           cs  = op < 85;
           we  = op < 35;
-          if (cycle < D / 2) addr = AW'(2 * cycle);
-          else if ($urandom_range(3) == 0) addr = AW'(hot);
-          else addr = AW'($urandom_range(D - 1));
+          if (cycle < D / 2) target = 2 * cycle;
+          else if ($urandom_range(3) == 0) target = hot;
+          else target = $urandom_range(D - 1);
+          // The write address port is noise unless the RAM takes it
+          addr  = AW'(target);
+          waddr = SP_SPLIT[n] ? AW'(target) : AW'($urandom_range(D - 1));
           wdata = W'(random_bits(W));
           if (cs && we) begin
-            model[addr] = wdata;
-            known[addr] = 1'b1;
+            model[target] = wdata;
+            known[target] = 1'b1;
+            write_cycle.push_back(cycle);
+            write_addr.push_back(target);
+            write_data.push_back(wdata);
           end else if (cs) begin
-            expected = model[addr];
-            expected_known = known[addr];
+            expected = model[target];
+            expected_known = known[target];
+            read_addr = target;
           end
         end
         @(negedge clk);
