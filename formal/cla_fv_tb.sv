@@ -1,0 +1,212 @@
+// Random run of the formal harnesses for their concurrent SVA
+module cla_fv_tb;
+  import cla_pkg::*;
+
+  localparam int unsigned NUM_UNITS = num_units(1);
+
+  logic clk = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Interlock harness
+  logic                     il_rst_n;
+  logic                     il_key_offer;
+  logic                     il_leave;
+  logic                     il_leave_gen;
+  logic                     il_clear_done;
+  logic     [         15:0] il_upd_share;
+  logic                     il_host_pending;
+  logic                     il_op_valid;
+  host_op_t                 il_op;
+  logic                     il_scrub_valid;
+  host_op_t                 il_scrub_op;
+  logic                     il_ctr_scrub_wait;
+  logic                     il_ctr_scrub_copy;
+  logic     [NUM_UNITS-1:0] il_unit_ready;
+  logic     [NUM_UNITS-1:0] il_unit_return;
+  logic     [NUM_UNITS-1:0] il_unit_read;
+  acc_ret_t                 il_unit_data;
+
+  cla_interlock_fv u_interlock (
+      .i_clk           (clk),
+      .i_rst_n         (il_rst_n),
+      .i_key_offer     (il_key_offer),
+      .i_leave         (il_leave),
+      .i_leave_gen     (il_leave_gen),
+      .i_clear_done    (il_clear_done),
+      .i_upd_share     (il_upd_share),
+      .i_host_pending  (il_host_pending),
+      .i_op_valid      (il_op_valid),
+      .i_op            (il_op),
+      .i_scrub_valid   (il_scrub_valid),
+      .i_scrub_op      (il_scrub_op),
+      .i_ctr_scrub_wait(il_ctr_scrub_wait),
+      .i_ctr_scrub_copy(il_ctr_scrub_copy),
+      .i_unit_ready    (il_unit_ready),
+      .i_unit_return   (il_unit_return),
+      .i_unit_read     (il_unit_read),
+      .i_unit_data     (il_unit_data)
+  );
+
+  // Credit loop harness
+  logic        cr_rst_n;
+  logic        cr_key_offer;
+  logic        cr_consumer_ready;
+  logic        cr_clear_done;
+  logic [15:0] cr_upd_share;
+  logic        cr_host_pending;
+  logic        cr_ctr_scrub_wait;
+  logic        cr_ctr_scrub_copy;
+
+  cla_credit_fv u_credit (
+      .i_clk           (clk),
+      .i_rst_n         (cr_rst_n),
+      .i_key_offer     (cr_key_offer),
+      .i_consumer_ready(cr_consumer_ready),
+      .i_clear_done    (cr_clear_done),
+      .i_upd_share     (cr_upd_share),
+      .i_host_pending  (cr_host_pending),
+      .i_ctr_scrub_wait(cr_ctr_scrub_wait),
+      .i_ctr_scrub_copy(cr_ctr_scrub_copy)
+  );
+
+  // FIFO harness at a small depth and at the result FIFO's depth
+  logic [1:0] ff_rst_n;
+  logic [1:0] ff_in_valid;
+  logic [1:0] ff_in_data;
+  logic [1:0] ff_out_ready;
+  logic [1:0] ff_watch;
+
+  cla_fifo_fv #(
+      .DEPTH(5)
+  ) u_fifo_small (
+      .i_clk      (clk),
+      .i_rst_n    (ff_rst_n[0]),
+      .i_in_valid (ff_in_valid[0]),
+      .i_in_data  (ff_in_data[0]),
+      .i_out_ready(ff_out_ready[0]),
+      .i_watch    (ff_watch[0])
+  );
+
+  cla_fifo_fv #(
+      .DEPTH(result_fifo_depth(12, 8))
+  ) u_fifo_result (
+      .i_clk      (clk),
+      .i_rst_n    (ff_rst_n[1]),
+      .i_in_valid (ff_in_valid[1]),
+      .i_in_data  (ff_in_data[1]),
+      .i_out_ready(ff_out_ready[1]),
+      .i_watch    (ff_watch[1])
+  );
+
+  function automatic logic chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Slow phases let the FIFOs and the credits run full and empty
+  int unsigned phase_cycles;
+  int unsigned offer_percent;
+  int unsigned drain_percent;
+
+  task automatic drive_interlock();
+    il_rst_n               = ($urandom % 4000) != 0;
+    il_key_offer           = chance(offer_percent);
+    il_leave               = chance(drain_percent);
+    il_leave_gen           = chance(50);
+    il_clear_done          = chance(2);
+    il_upd_share           = 16'($urandom % 6);
+    il_host_pending        = chance(10);
+    il_op_valid            = chance(30);
+    il_op                  = '0;
+    il_op.commit           = chance(25);
+    il_op.unit             = UNIT_W'($urandom % NUM_UNITS);
+    il_op.op.write_a       = chance(50);
+    il_op.op.write_b       = chance(50);
+    il_op.op.gen           = chance(50);
+    il_op.op.read          = chance(30);
+    il_scrub_valid         = chance(40);
+    il_scrub_op            = '0;
+    il_scrub_op.unit       = UNIT_W'($urandom % NUM_UNITS);
+    il_ctr_scrub_wait      = chance(20);
+    il_ctr_scrub_copy      = chance(50);
+    il_unit_ready          = NUM_UNITS'($urandom) | NUM_UNITS'($urandom);
+    il_unit_return         = NUM_UNITS'($urandom) & NUM_UNITS'($urandom);
+    il_unit_read           = NUM_UNITS'($urandom);
+    il_unit_data           = '0;
+    il_unit_data.corrected = chance(10);
+  endtask
+
+  task automatic drive_credit();
+    cr_rst_n          = ($urandom % 6000) != 0;
+    cr_key_offer      = chance(offer_percent);
+    cr_consumer_ready = chance(drain_percent);
+    cr_clear_done     = chance(2);
+    cr_upd_share      = 16'($urandom % 6);
+    cr_host_pending   = chance(10);
+    cr_ctr_scrub_wait = chance(20);
+    cr_ctr_scrub_copy = chance(50);
+  endtask
+
+  task automatic drive_fifos();
+    for (int f = 0; f < 2; f++) begin
+      ff_rst_n[f]     = ($urandom % 5000) != 0;
+      ff_in_valid[f]  = chance(offer_percent);
+      ff_in_data[f]   = chance(50);
+      ff_out_ready[f] = chance(drain_percent);
+      ff_watch[f]     = chance(5);
+    end
+  endtask
+
+  // Events that show the properties were exercised
+  int unsigned writes_sent;
+  int unsigned writes_pergen;
+  int unsigned scrubs_sent;
+  int unsigned commits;
+  int unsigned credits_out;
+  int unsigned watched_pops  [2];
+
+  always @(posedge clk) begin
+    if (u_interlock.rst_n && u_interlock.write_sent) writes_sent++;
+    if (u_interlock.rst_n && u_interlock.write_sent && u_interlock.acc_op.write_b) writes_pergen++;
+    if (u_interlock.rst_n && u_interlock.scrub_sent) scrubs_sent++;
+    if (u_interlock.rst_n && u_interlock.u_gen.commit_go) commits++;
+    if (u_credit.rst_n && !u_credit.key_ready && u_credit.u_gen.credits_r == '0) credits_out++;
+    if (u_fifo_small.pop && u_fifo_small.watched_r && u_fifo_small.ahead_r == '0) watched_pops[0]++;
+    if (u_fifo_result.pop && u_fifo_result.watched_r && u_fifo_result.ahead_r == '0)
+      watched_pops[1]++;
+  end
+
+  initial begin
+    int unsigned cycles;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
+    phase_cycles  = 0;
+    offer_percent = 70;
+    drain_percent = 50;
+    il_rst_n      = 1'b0;
+    cr_rst_n      = 1'b0;
+    ff_rst_n      = '0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (phase_cycles == 0) begin
+        phase_cycles  = 200 + $urandom % 2000;
+        offer_percent = $urandom % 101;
+        drain_percent = $urandom % 101;
+      end
+      phase_cycles--;
+      drive_interlock();
+      drive_credit();
+      drive_fifos();
+    end
+
+    $display("writes %0d (per-generation %0d), scrubs %0d, commits %0d, credits out %0d",
+             writes_sent, writes_pergen, scrubs_sent, commits, credits_out);
+    $display("watched words out: %0d at depth 5, %0d at depth %0d", watched_pops[0],
+             watched_pops[1], result_fifo_depth(12, 8));
+    if (writes_pergen == 0 || scrubs_sent == 0 || commits == 0 || credits_out == 0 ||
+        watched_pops[0] == 0 || watched_pops[1] == 0) begin
+      $error("the run did not reach every property");
+    end
+    $finish;
+  end
+
+endmodule
