@@ -118,12 +118,14 @@ foreach name {cells registers area} {
   if {![info exists result($name)]} { error "report_results gave no $name line" }
 }
 
-set failing 0
+# With nothing failing the report holds only its "No path is found" line
+set failing_lines {}
 foreach line [read_lines $out/failing.txt] {
-  if {$line eq ""} { continue }
+  if {$line eq "" || [string match "No path*" $line]} { continue }
   parse_endpoint $line
-  incr failing
+  lappend failing_lines $line
 }
+set failing [llength $failing_lines]
 
 set summary {}
 lappend summary "top $top"
@@ -148,8 +150,8 @@ if {$listed == 0} { error "report_checks listed no endpoint" }
 lappend summary ""
 lappend summary "Worst failing endpoint of each start (slack ps, start -> end)"
 set listed 0
-foreach line [read_lines $out/failing.txt] {
-  if {$line eq "" || $listed >= $path_count} { continue }
+foreach line $failing_lines {
+  if {$listed >= $path_count} { continue }
   lassign [parse_endpoint $line] slack start end
   regsub {(\[[0-9]+\])?(\$[^/]*)?(/[A-Za-z0-9_]+)?$} $start {} start_name
   if {[info exists seen($start_name)]} { continue }
