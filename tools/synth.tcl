@@ -121,7 +121,7 @@ foreach name {cells registers area} {
 # With nothing failing the report holds only its "No path is found" line
 set failing_lines {}
 foreach line [read_lines $out/failing.txt] {
-  if {$line eq "" || [string match "No path*" $line]} { continue }
+  if {$line eq "" || [string match -nocase "no path*" $line]} { continue }
   parse_endpoint $line
   lappend failing_lines $line
 }
