@@ -28,6 +28,7 @@ module cla_tree
     input  acc_op_t                                i_acc_op,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                   o_acc_ready,
+    input  logic                                   i_acc_cancel,
     output logic                                   o_ret_valid,
     output acc_ret_t                               o_ret,
     output logic                                   o_clear_done
@@ -36,6 +37,8 @@ module cla_tree
   localparam int unsigned NODE_WORD_W = ecc_word_w(NODE_W);
   localparam int unsigned BASE_WORD_W = ecc_word_w(BASE_W);
   localparam int unsigned LEAF_WORD_W = ecc_word_w(LEAF_W);
+  localparam int unsigned ROOT_WORD_W = ecc_word_w(ROOT_W);
+  localparam int unsigned ROOT_CHECK_W = ecc_check_w(ROOT_W);
 
   if (TREE_ID >= NUM_TREES) begin : g_bad_id
     $error("cla_tree: TREE_ID %0d is not below NUM_TREES %0d", TREE_ID, NUM_TREES);
@@ -45,18 +48,25 @@ module cla_tree
   // Memory clear
   // ---------------------------------------------------------------------------
   logic                  clearing_r;
+  logic                  clearing_nxt;
   logic                  clear_done_r;
   logic [LEAF_IDX_W-1:0] clear_addr_r;
+  logic [LEAF_IDX_W-1:0] clear_addr_nxt;
+  logic                  clear_last;
+
+  assign clear_last = clear_addr_r == LEAF_IDX_W'(LEAVES_PER_TREE - 1);
+  assign clearing_nxt = clearing_r && !clear_last;
+  assign clear_addr_nxt = clearing_r ? clear_addr_r + 1'b1 : clear_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clearing_r   <= 1'b1;
       clear_done_r <= 1'b0;
       clear_addr_r <= '0;
-    end else if (clearing_r) begin
-      clear_addr_r <= clear_addr_r + 1'b1;
-      if (clear_addr_r == LEAF_IDX_W'(LEAVES_PER_TREE - 1)) begin
-        clearing_r   <= 1'b0;
+    end else begin
+      clearing_r   <= clearing_nxt;
+      clear_addr_r <= clear_addr_nxt;
+      if (clearing_r && clear_last) begin
         clear_done_r <= 1'b1;
       end
     end
@@ -67,6 +77,9 @@ module cla_tree
   // ---------------------------------------------------------------------------
   // Access register
   // ---------------------------------------------------------------------------
+  // A scrub reads like a TBL_RD. When it corrected a bit, the corrected data
+  // goes back through the encode and apply states as a write, and the return
+  // keeps the flags of the read.
   typedef enum logic [2:0] {
     ACC_IDLE   = 3'd0,
     ACC_ENCODE = 3'd1,
@@ -84,30 +97,49 @@ module cla_tree
   logic                         acc_write_a_r;
   logic                         acc_write_b_r;
   logic                         acc_read_r;
+  logic                         acc_scrub_r;
+  logic                         acc_writeback_r;
   inject_e                      acc_inject_r;
   logic       [     NODE_W-1:0] acc_data_a_r;
   logic       [     BASE_W-1:0] acc_data_b_r;
   logic       [NODE_WORD_W-1:0] acc_node_word_r;
   logic       [BASE_WORD_W-1:0] acc_base_word_r;
   logic       [LEAF_WORD_W-1:0] acc_leaf_word_r;
+  logic       [ROOT_WORD_W-1:0] acc_root_word_r;
   logic                         acc_applied;
   logic                         acc_is_level;
   logic                         acc_is_leaf;
+  logic                         acc_cancel;
+  logic                         acc_writeback;
+  acc_ret_t                     ret;
+  logic                         scrub_corrected_r;
+  logic                         scrub_uncorrectable_r;
+  logic       [ SYNDROME_W-1:0] scrub_syndrome_r;
 
   assign o_acc_ready  = clear_done_r && acc_state_r == ACC_IDLE;
   assign acc_is_level = acc_table_r == TBL_NODE || acc_table_r == TBL_BASE;
   assign acc_is_leaf  = acc_table_r == TBL_LEAF;
 
+  // A scrub that has not read yet gives way to a cancel. Once the read is
+  // applied the cancel is ignored.
+  assign acc_cancel = i_acc_cancel && acc_scrub_r && !acc_writeback_r &&
+      (acc_state_r == ACC_ENCODE || (acc_state_r == ACC_APPLY && !acc_applied));
+
+  assign acc_writeback = acc_state_r == ACC_FIX && acc_scrub_r && !acc_writeback_r &&
+      ret.corrected && !ret.uncorrectable;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_state_r <= ACC_IDLE;
+    end else if (acc_cancel) begin
+      acc_state_r <= ACC_RETURN;
     end else begin
       case (acc_state_r)
         ACC_IDLE:   if (i_acc_valid) acc_state_r <= ACC_ENCODE;
         ACC_ENCODE: acc_state_r <= ACC_APPLY;
         ACC_APPLY:  if (acc_applied) acc_state_r <= ACC_READ;
         ACC_READ:   acc_state_r <= ACC_FIX;
-        ACC_FIX:    acc_state_r <= ACC_RETURN;
+        ACC_FIX:    acc_state_r <= acc_writeback ? ACC_ENCODE : ACC_RETURN;
         default:    acc_state_r <= ACC_IDLE;
       endcase
     end
@@ -115,16 +147,35 @@ module cla_tree
 
   always_ff @(posedge i_clk) begin
     if (acc_state_r == ACC_IDLE && i_acc_valid) begin
-      acc_table_r   <= i_acc_op.table_sel;
-      acc_stage_r   <= i_acc_op.stage;
-      acc_index_r   <= i_acc_op.index[LEAF_IDX_W-1:0];
-      acc_gen_r     <= i_acc_op.gen;
-      acc_write_a_r <= i_acc_op.write_a;
-      acc_write_b_r <= i_acc_op.write_b;
-      acc_read_r    <= i_acc_op.read;
-      acc_inject_r  <= i_acc_op.inject;
-      acc_data_a_r  <= i_acc_op.data_a[NODE_W-1:0];
-      acc_data_b_r  <= i_acc_op.data_b[BASE_W-1:0];
+      acc_table_r     <= i_acc_op.table_sel;
+      acc_stage_r     <= i_acc_op.stage;
+      acc_index_r     <= i_acc_op.index[LEAF_IDX_W-1:0];
+      acc_gen_r       <= i_acc_op.gen;
+      acc_write_a_r   <= i_acc_op.write_a;
+      acc_write_b_r   <= i_acc_op.write_b;
+      acc_read_r      <= i_acc_op.read || i_acc_op.scrub;
+      acc_inject_r    <= i_acc_op.inject;
+      acc_data_a_r    <= i_acc_op.data_a[NODE_W-1:0];
+      acc_data_b_r    <= i_acc_op.data_b[BASE_W-1:0];
+    end else if (acc_writeback) begin
+      acc_write_a_r   <= acc_table_r == TBL_NODE || acc_table_r == TBL_LEAF;
+      acc_write_b_r   <= acc_table_r == TBL_BASE || acc_table_r == TBL_ROOT;
+      acc_read_r      <= 1'b0;
+      acc_inject_r    <= INJECT_NONE;
+      acc_data_a_r    <= ret.data[NODE_W-1:0];
+      acc_data_b_r    <= ret.data[BASE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_scrub_r     <= 1'b0;
+      acc_writeback_r <= 1'b0;
+    end else if (acc_state_r == ACC_IDLE && i_acc_valid) begin
+      acc_scrub_r     <= i_acc_op.scrub;
+      acc_writeback_r <= 1'b0;
+    end else if (acc_writeback) begin
+      acc_writeback_r <= 1'b1;
     end
   end
 
@@ -132,6 +183,7 @@ module cla_tree
   logic [NODE_WORD_W-1:0] node_encoded;
   logic [BASE_WORD_W-1:0] base_encoded;
   logic [LEAF_WORD_W-1:0] leaf_encoded;
+  logic [ROOT_WORD_W-1:0] root_encoded;
   logic [            1:0] inject_flip;
 
   cla_ecc_enc #(
@@ -155,6 +207,13 @@ module cla_tree
       .o_word(leaf_encoded)
   );
 
+  cla_ecc_enc #(
+      .DATA_W(ROOT_W)
+  ) u_root_enc (
+      .i_data(acc_data_b_r[ROOT_W-1:0]),
+      .o_word(root_encoded)
+  );
+
   always_comb begin
     case (acc_inject_r)
       INJECT_SINGLE: inject_flip = 2'b01;
@@ -168,18 +227,40 @@ module cla_tree
       acc_node_word_r <= node_encoded ^ NODE_WORD_W'(inject_flip);
       acc_base_word_r <= base_encoded ^ BASE_WORD_W'(inject_flip);
       acc_leaf_word_r <= leaf_encoded ^ LEAF_WORD_W'(inject_flip);
+      acc_root_word_r <= root_encoded ^ ROOT_WORD_W'(inject_flip);
     end
   end
 
-  // Root registers, written at once. The first walk of each root is decoded
-  // as it is written, so T0 only selects it.
+  // ---------------------------------------------------------------------------
+  // Root registers
+  // ---------------------------------------------------------------------------
+  // The stored words are checked all the time, one cycle for the syndromes
+  // and one for the correction and the first walk of each root, so T0 only
+  // selects a register. A new root reaches the walk two cycles after it is
+  // written, well before its write returns.
+  logic [1:0][ROOT_WORD_W-1:0] root_word_r;
+  logic [1:0][ROOT_WORD_W-1:0] root_stored_r;
+  logic [1:0][ROOT_CHECK_W-1:0] root_syndrome_r;
+  logic [1:0][ROOT_W-1:0] root_data;
+  logic [1:0] root_corrected;
+  logic [1:0] root_uncorrectable;
+  logic [1:0][SYNDROME_W-1:0] root_first;
   root_t [1:0] root_r;
+  logic [1:0] root_corrected_r;
+  logic [1:0] root_uncorrectable_r;
+  logic [1:0][SYNDROME_W-1:0] root_syndrome_first_r;
   walk_t [1:0] root_walk_r;
 
-  function automatic walk_t start_walk(input root_t root);
+  function automatic walk_t start_walk(input root_t root, input logic corrected,
+                                       input logic uncorrectable,
+                                       input logic [SYNDROME_W-1:0] syndrome);
     walk_t walk;
     walk = '0;
-    if (!root.valid) begin
+    walk.loc.word = LOC_ROOT;
+    walk.loc.syndrome = syndrome;
+    if (uncorrectable) begin
+      walk.kind = WALK_ERROR;
+    end else if (!root.valid) begin
       walk.kind = WALK_MISS;
     end else if (root.is_leaf) begin
       walk.kind  = WALK_LEAF;
@@ -189,22 +270,74 @@ module cla_tree
         )) begin
       walk.kind = WALK_ERROR;
       walk.malformed = 1'b1;
+      walk.loc.syndrome = '0;
     end else begin
       walk.kind      = WALK_NODE;
       walk.level     = root.level;
       walk.index     = root.index;
       walk.read_here = root.level == '0;
     end
+    walk.corrected = corrected && !uncorrectable;
+    if (!corrected && !uncorrectable && walk.kind != WALK_ERROR) walk.loc = '0;
     return walk;
   endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      root_r      <= '0;
-      root_walk_r <= {2{start_walk('0)}};
+      root_word_r <= '0;
     end else if (acc_state_r == ACC_APPLY && acc_table_r == TBL_ROOT && acc_write_b_r) begin
-      root_r[acc_gen_r]      <= root_t'(acc_data_b_r[ROOT_W-1:0]);
-      root_walk_r[acc_gen_r] <= start_walk(root_t'(acc_data_b_r[ROOT_W-1:0]));
+      root_word_r[acc_gen_r] <= acc_root_word_r;
+    end
+  end
+
+  for (genvar g = 0; g < 2; g++) begin : g_root
+    logic [ROOT_CHECK_W-1:0] syndrome;
+
+    cla_ecc_syn #(
+        .DATA_W(ROOT_W)
+    ) u_root_syn (
+        .i_word    (root_word_r[g]),
+        .o_syndrome(syndrome)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        root_stored_r[g]   <= '0;
+        root_syndrome_r[g] <= '0;
+      end else begin
+        root_stored_r[g]   <= root_word_r[g];
+        root_syndrome_r[g] <= syndrome;
+      end
+    end
+
+    cla_ecc_fix #(
+        .DATA_W(ROOT_W)
+    ) u_root_fix (
+        .i_word         (root_stored_r[g]),
+        .i_syndrome     (root_syndrome_r[g]),
+        .o_data         (root_data[g]),
+        .o_corrected    (root_corrected[g]),
+        .o_uncorrectable(root_uncorrectable[g])
+    );
+
+    assign root_first[g] = first_syndrome(ROOT_W, 64'(root_syndrome_r[g]));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        root_r[g]                <= '0;
+        root_corrected_r[g]      <= 1'b0;
+        root_uncorrectable_r[g]  <= 1'b0;
+        root_syndrome_first_r[g] <= '0;
+        root_walk_r[g]           <= start_walk('0, 1'b0, 1'b0, '0);
+      end else begin
+        root_r[g]                <= root_t'(root_data[g]);
+        root_corrected_r[g]      <= root_corrected[g];
+        root_uncorrectable_r[g]  <= root_uncorrectable[g];
+        root_syndrome_first_r[g] <= root_first[g];
+        root_walk_r[g] <= start_walk(
+            root_t'(root_data[g]), root_corrected[g], root_uncorrectable[g], root_first[g]
+        );
+      end
     end
   end
 
@@ -234,18 +367,22 @@ module cla_tree
   logic  [LEVEL_SLOTS-1:0][NODE_W-1:0]             level_node_data;
   logic  [LEVEL_SLOTS-1:0]                         level_node_corrected;
   logic  [LEVEL_SLOTS-1:0]                         level_node_uncorrectable;
+  logic  [LEVEL_SLOTS-1:0][SYNDROME_W-1:0]         level_node_syndrome;
   logic  [LEVEL_SLOTS-1:0][       1:0][BASE_W-1:0] level_base_data;
   logic  [LEVEL_SLOTS-1:0][       1:0]             level_base_corrected;
   logic  [LEVEL_SLOTS-1:0][       1:0]             level_base_uncorrectable;
+  logic  [LEVEL_SLOTS-1:0][       1:0][SYNDROME_W-1:0] level_base_syndrome;
 
   for (genvar l = NODE_STAGES; l < LEVEL_SLOTS; l++) begin : g_level_pad
     assign level_applied[l]            = 1'b0;
     assign level_node_data[l]          = '0;
     assign level_node_corrected[l]     = 1'b0;
     assign level_node_uncorrectable[l] = 1'b0;
+    assign level_node_syndrome[l]      = '0;
     assign level_base_data[l]          = '0;
     assign level_base_corrected[l]     = '0;
     assign level_base_uncorrectable[l] = '0;
+    assign level_base_syndrome[l]      = '0;
   end
 
   assign walk_link[0] = walk_0;
@@ -265,7 +402,7 @@ module cla_tree
       end
       level_node_write_r <= acc_table_r == TBL_NODE && acc_write_a_r;
       level_node_read_r  <= acc_table_r == TBL_NODE && acc_read_r;
-      level_base_write_r <= acc_table_r == TBL_NODE && acc_write_b_r;
+      level_base_write_r <= acc_is_level && acc_write_b_r;
       level_base_read_r  <= acc_table_r == TBL_BASE && acc_read_r;
     end
   end
@@ -284,8 +421,8 @@ module cla_tree
         .i_walk              (walk_link[l]),
         .i_key               (i_level_key[l]),
         .o_walk              (walk_link[l+1]),
-        .i_clear             (clearing_r),
-        .i_clear_addr        (clear_addr_r),
+        .i_clear_next        (clearing_nxt),
+        .i_clear_addr_next   (clear_addr_nxt),
         .i_acc_valid         (acc_valid),
         .i_acc_node_write    (level_node_write_r),
         .i_acc_node_read     (level_node_read_r),
@@ -299,9 +436,11 @@ module cla_tree
         .o_node_data         (level_node_data[l]),
         .o_node_corrected    (level_node_corrected[l]),
         .o_node_uncorrectable(level_node_uncorrectable[l]),
+        .o_node_syndrome     (level_node_syndrome[l]),
         .o_base_data         (level_base_data[l]),
         .o_base_corrected    (level_base_corrected[l]),
-        .o_base_uncorrectable(level_base_uncorrectable[l])
+        .o_base_uncorrectable(level_base_uncorrectable[l]),
+        .o_base_syndrome     (level_base_syndrome[l])
     );
   end
 
@@ -313,6 +452,7 @@ module cla_tree
   logic [LEAF_W-1:0] leaf_data;
   logic              leaf_corrected;
   logic              leaf_uncorrectable;
+  logic [SYNDROME_W-1:0] leaf_syndrome;
 
   assign leaf_acc_valid = acc_state_r == ACC_APPLY && acc_is_leaf;
 
@@ -333,7 +473,8 @@ module cla_tree
       .o_acc_applied       (leaf_applied),
       .o_leaf_data         (leaf_data),
       .o_leaf_corrected    (leaf_corrected),
-      .o_leaf_uncorrectable(leaf_uncorrectable)
+      .o_leaf_uncorrectable(leaf_uncorrectable),
+      .o_leaf_syndrome     (leaf_syndrome)
   );
 
   // ---------------------------------------------------------------------------
@@ -351,9 +492,8 @@ module cla_tree
     if (acc_is_leaf) acc_applied = leaf_applied;
   end
 
-  // Read data is corrected in the unit two cycles after the read
-  acc_ret_t ret;
-
+  // Read data is corrected in the unit two cycles after the read. The return
+  // register loads every cycle and is only looked at with o_ret_valid.
   always_comb begin
     ret = '0;
     if (acc_read_r) begin
@@ -363,6 +503,7 @@ module cla_tree
             ret.data = DATA_A_W'(level_node_data[level_sel]);
             ret.corrected = level_node_corrected[level_sel];
             ret.uncorrectable = level_node_uncorrectable[level_sel];
+            ret.syndrome = level_node_syndrome[level_sel];
           end
         end
         TBL_BASE: begin
@@ -370,21 +511,45 @@ module cla_tree
             ret.data = DATA_A_W'(level_base_data[level_sel][acc_gen_r]);
             ret.corrected = level_base_corrected[level_sel][acc_gen_r];
             ret.uncorrectable = level_base_uncorrectable[level_sel][acc_gen_r];
+            ret.syndrome = level_base_syndrome[level_sel][acc_gen_r];
           end
         end
         TBL_LEAF: begin
           ret.data = DATA_A_W'(leaf_data);
           ret.corrected = leaf_corrected;
           ret.uncorrectable = leaf_uncorrectable;
+          ret.syndrome = leaf_syndrome;
         end
-        TBL_ROOT: ret.data = DATA_A_W'(root_r[acc_gen_r]);
-        default:  ;
+        TBL_ROOT: begin
+          ret.data = DATA_A_W'(root_r[acc_gen_r]);
+          ret.corrected = root_corrected_r[acc_gen_r];
+          ret.uncorrectable = root_uncorrectable_r[acc_gen_r];
+          ret.syndrome = root_syndrome_first_r[acc_gen_r];
+        end
+        default: ;
       endcase
+    end
+    if (acc_writeback_r) begin
+      ret.corrected = scrub_corrected_r;
+      ret.uncorrectable = scrub_uncorrectable_r;
+      ret.syndrome = scrub_syndrome_r;
     end
   end
 
+  // The cancel is late, so it reaches the flags of the return and not its data
   always_ff @(posedge i_clk) begin
-    if (acc_state_r == ACC_FIX) o_ret <= ret;
+    o_ret <= ret;
+    if (acc_cancel) begin
+      o_ret.syndrome      <= '0;
+      o_ret.cancelled     <= 1'b1;
+      o_ret.uncorrectable <= 1'b0;
+      o_ret.corrected     <= 1'b0;
+    end
+    if (acc_writeback) begin
+      scrub_corrected_r     <= ret.corrected;
+      scrub_uncorrectable_r <= ret.uncorrectable;
+      scrub_syndrome_r      <= ret.syndrome;
+    end
   end
 
   assign o_ret_valid = acc_state_r == ACC_RETURN;
@@ -410,9 +575,16 @@ module cla_tree
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_valid && i_acc_op.table_sel == TBL_LEAF |-> 32'(i_acc_op.index) < LEAVES_PER_TREE);
 
-  a_acc_read_or_write :
+  a_acc_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_acc_valid |-> i_acc_op.read != (i_acc_op.write_a || i_acc_op.write_b));
+      i_acc_valid |-> $onehot({i_acc_op.read, i_acc_op.write_a || i_acc_op.write_b, i_acc_op.scrub}));
+
+  a_writeback_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_writeback |-> !acc_writeback_r);
+
+  a_cancel_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_cancel |=> o_ret_valid && o_ret.cancelled);
 
   a_no_lookup_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !i_valid);

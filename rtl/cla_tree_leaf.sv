@@ -22,7 +22,8 @@ module cla_tree_leaf
     output logic                        o_acc_applied,
     output logic      [     LEAF_W-1:0] o_leaf_data,
     output logic                        o_leaf_corrected,
-    output logic                        o_leaf_uncorrectable
+    output logic                        o_leaf_uncorrectable,
+    output logic      [ SYNDROME_W-1:0] o_leaf_syndrome
 );
 
   localparam int unsigned BUCKETS = buckets(NUM_TREES, BUCKET_STAGES);
@@ -63,6 +64,8 @@ module cla_tree_leaf
   walk_e                    kind_1_r;
   logic                     malformed_1_r;
   logic                     corrected_1_r;
+  logic  [  LEAF_IDX_W-1:0] index_1_r;
+  walk_loc_t                loc_1_r;
   logic                     leaf_read_r;
   logic  [LEAF_CHECK_W-1:0] leaf_syndrome;
 
@@ -84,6 +87,11 @@ module cla_tree_leaf
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    index_1_r <= i_walk.index;
+    loc_1_r   <= i_walk.loc;
+  end
+
   cla_ecc_syn #(
       .DATA_W(LEAF_W)
   ) u_leaf_syn (
@@ -97,6 +105,8 @@ module cla_tree_leaf
   walk_e                    kind_2_r;
   logic                     malformed_2_r;
   logic                     corrected_2_r;
+  logic  [  LEAF_IDX_W-1:0] index_2_r;
+  walk_loc_t                loc_2_r;
   logic  [ LEAF_WORD_W-1:0] leaf_word_r;
   logic  [LEAF_CHECK_W-1:0] leaf_syndrome_r;
 
@@ -117,6 +127,11 @@ module cla_tree_leaf
   end
 
   always_ff @(posedge i_clk) begin
+    index_2_r <= index_1_r;
+    loc_2_r   <= loc_1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (leaf_read_r) begin
       leaf_word_r     <= leaf_rdata;
       leaf_syndrome_r <= leaf_syndrome;
@@ -133,10 +148,20 @@ module cla_tree_leaf
       .o_uncorrectable(o_leaf_uncorrectable)
   );
 
+  assign o_leaf_syndrome = first_syndrome(LEAF_W, 64'(leaf_syndrome_r));
+
   leaf_t     leaf;
+  walk_loc_t leaf_loc;
   tree_out_t out;
 
   assign leaf = leaf_t'(o_leaf_data);
+
+  always_comb begin
+    leaf_loc          = '0;
+    leaf_loc.word     = LOC_LEAF;
+    leaf_loc.index    = index_2_r;
+    leaf_loc.syndrome = o_leaf_syndrome;
+  end
 
   always_comb begin
     out = '0;
@@ -144,12 +169,16 @@ module cla_tree_leaf
       out.valid = 1'b1;
       out.gen = gen_2_r;
       out.corrected = corrected_2_r;
+      if (corrected_2_r) out.loc = err_loc(loc_2_r, gen_2_r);
       case (kind_2_r)
         WALK_LEAF: begin
           out.corrected = corrected_2_r || o_leaf_corrected;
+          if (!corrected_2_r && o_leaf_corrected) out.loc = err_loc(leaf_loc, 1'b0);
           if (o_leaf_uncorrectable || leaf.bucket >= BUCKET_W'(BUCKETS)) begin
             out.error = 1'b1;
             out.malformed = !o_leaf_uncorrectable;
+            out.loc = err_loc(leaf_loc, 1'b0);
+            if (!o_leaf_uncorrectable) out.loc.syndrome = '0;
           end else begin
             out.hit = 1'b1;
             out.bucket = leaf.bucket;
@@ -159,6 +188,7 @@ module cla_tree_leaf
         WALK_ERROR: begin
           out.error = 1'b1;
           out.malformed = malformed_2_r;
+          out.loc = err_loc(loc_2_r, gen_2_r);
         end
         default: ;
       endcase

@@ -24,8 +24,8 @@ module cla_tree_level
     input  walk_t                               i_walk,
     input  logic  [      KEY_W-1:0]             i_key,
     output walk_t                               o_walk,
-    input  logic                                i_clear,
-    input  logic  [ LEAF_IDX_W-1:0]             i_clear_addr,
+    input  logic                                i_clear_next,
+    input  logic  [ LEAF_IDX_W-1:0]             i_clear_addr_next,
     input  logic                                i_acc_valid,
     input  logic                                i_acc_node_write,
     input  logic                                i_acc_node_read,
@@ -39,9 +39,11 @@ module cla_tree_level
     output logic  [     NODE_W-1:0]             o_node_data,
     output logic                                o_node_corrected,
     output logic                                o_node_uncorrectable,
+    output logic  [ SYNDROME_W-1:0]             o_node_syndrome,
     output logic  [            1:0][BASE_W-1:0] o_base_data,
     output logic  [            1:0]             o_base_corrected,
-    output logic  [            1:0]             o_base_uncorrectable
+    output logic  [            1:0]             o_base_uncorrectable,
+    output logic  [            1:0][SYNDROME_W-1:0] o_base_syndrome
 );
 
   localparam int unsigned DEPTH = level_depth(NODE_STAGES, LEVEL);
@@ -53,14 +55,6 @@ module cla_tree_level
   localparam int unsigned CHILDREN = 8;
   localparam int unsigned CHILD_W = 3;
   localparam int unsigned HIGH_W = LEAF_IDX_W - CHILD_W;
-
-  function automatic logic [CHILD_W-1:0] count_ones(input logic [CHILDREN-2:0] bits);
-    logic [1:0] first;
-    logic [1:0] second;
-    first  = 2'(bits[0]) + 2'(bits[1]) + 2'(bits[2]);
-    second = 2'(bits[3]) + 2'(bits[4]) + 2'(bits[5]);
-    return CHILD_W'(first) + CHILD_W'(second) + CHILD_W'(bits[6]);
-  endfunction
 
   // Unsigned a > b as a tree of halves. Synthesis built the operator as a
   // ripple chain that filled most of cycle 2, so we spell out the tree.
@@ -106,9 +100,31 @@ module cla_tree_level
   assign acc_blocked = lookup_read && acc_conflict;
   assign o_acc_applied = i_acc_valid && !acc_blocked;
 
+  // Clear select and write address
+  //
+  // The tree hands over its clear counter one cycle early and every level
+  // keeps its own copy, so the macro pins see a flop and one select. A shared
+  // counter with the depth compare behind it missed the clock by 300 ps. The
+  // access index is copied too: it is held from the encode state on, so the
+  // copy is current by the apply state.
+  logic              clear_r;
+  logic              clear_cs_r;
+  logic [ADDR_W-1:0] other_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r      <= 1'b1;
+      clear_cs_r   <= 1'b1;
+      other_addr_r <= '0;
+    end else begin
+      clear_r      <= i_clear_next;
+      clear_cs_r   <= i_clear_next && i_clear_addr_next < LEAF_IDX_W'(DEPTH);
+      other_addr_r <= i_clear_next ? i_clear_addr_next[ADDR_W-1:0] : i_acc_index[ADDR_W-1:0];
+    end
+  end
+
   // SRAM ports
   logic                                    clear_cs;
-  logic [     ADDR_W-1:0]                  clear_addr;
   logic [     ADDR_W-1:0]                  lookup_addr;
   logic [     ADDR_W-1:0]                  acc_addr;
   logic [     ADDR_W-1:0]                  other_addr;
@@ -123,11 +139,10 @@ module cla_tree_level
   logic [            1:0][BASE_WORD_W-1:0] base_wdata;
   logic [            1:0][BASE_WORD_W-1:0] base_rdata;
 
-  assign clear_cs = i_clear && i_clear_addr < LEAF_IDX_W'(DEPTH);
-  assign clear_addr = i_clear_addr[ADDR_W-1:0];
+  assign clear_cs = clear_cs_r;
   assign lookup_addr = i_walk.index[ADDR_W-1:0];
   assign acc_addr = i_acc_index[ADDR_W-1:0];
-  assign other_addr = clear_cs ? clear_addr : acc_addr;
+  assign other_addr = other_addr_r;
 
   assign node_cs = node_busy || clear_cs || acc_node_request;
   assign node_we = clear_cs || (acc_node_request && i_acc_node_write && !acc_blocked);
@@ -135,13 +150,15 @@ module cla_tree_level
   assign node_wdata = clear_cs ? '0 : i_acc_node_word;
 
   cla_ram_sp #(
-      .WIDTH(NODE_WORD_W),
-      .DEPTH(DEPTH)
+      .WIDTH     (NODE_WORD_W),
+      .DEPTH     (DEPTH),
+      .WRITE_ADDR(1'b1)
   ) u_node_ram (
       .i_clk  (i_clk),
       .i_cs   (node_cs),
       .i_we   (node_we),
       .i_addr (node_addr),
+      .i_waddr(other_addr),
       .i_wdata(node_wdata),
       .o_rdata(node_rdata)
   );
@@ -153,13 +170,15 @@ module cla_tree_level
     assign base_wdata[g] = clear_cs ? '0 : i_acc_base_word;
 
     cla_ram_sp #(
-        .WIDTH(BASE_WORD_W),
-        .DEPTH(DEPTH)
+        .WIDTH     (BASE_WORD_W),
+        .DEPTH     (DEPTH),
+        .WRITE_ADDR(1'b1)
     ) u_base_ram (
         .i_clk  (i_clk),
         .i_cs   (base_cs[g]),
         .i_we   (base_we[g]),
         .i_addr (base_addr[g]),
+        .i_waddr(other_addr),
         .i_wdata(base_wdata[g]),
         .o_rdata(base_rdata[g])
     );
@@ -239,6 +258,54 @@ module cla_tree_level
     end
   end
 
+  // Segment 0 syndrome of the content word, decoded into two one-hot halves
+  // here, so cycle 2 corrects the child types with one AND per bit and does
+  // not wait for the full decode of the word. The high half is zero unless
+  // the parity is odd, which keeps the parity bit off the cycle 2 path.
+  localparam int unsigned TYPE_HAMMING_W = ecc_hamming_w(ecc_seg_data_w(NODE_W, 0));
+  localparam int unsigned SYNDROME_LOW_W = 3;
+  localparam int unsigned SYNDROME_HIGH_W = TYPE_HAMMING_W - SYNDROME_LOW_W;
+
+  logic [(1 << SYNDROME_LOW_W)-1:0]  syndrome_low_r;
+  logic [(1 << SYNDROME_HIGH_W)-1:0] syndrome_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (node_read_r) begin
+      syndrome_low_r  <= (1 << SYNDROME_LOW_W)'(1) << node_syndrome[SYNDROME_LOW_W-1:0];
+      syndrome_high_r <= {(1 << SYNDROME_HIGH_W) {node_syndrome[TYPE_HAMMING_W]}} &
+          ((1 << SYNDROME_HIGH_W)'(1) << node_syndrome[TYPE_HAMMING_W-1:SYNDROME_LOW_W]);
+    end
+  end
+
+  // The lookup's own base word is picked by its generation here, where the
+  // cycle has time, and not after the correction
+  logic [ BASE_WORD_W-1:0] lookup_base_word_r;
+  logic [BASE_CHECK_W-1:0] lookup_base_syndrome_r;
+
+  always_ff @(posedge i_clk) begin
+    if (active_1_r) begin
+      lookup_base_word_r     <= base_rdata[walk_1_r.gen];
+      lookup_base_syndrome_r <= base_syndrome[walk_1_r.gen];
+    end
+  end
+
+  // Its syndrome gets the same one-hot halves, for the copy of the base that
+  // feeds the child counts
+  localparam int unsigned BASE_HAMMING_W = ecc_hamming_w(BASE_W);
+  localparam int unsigned BASE_HIGH_W = BASE_HAMMING_W - SYNDROME_LOW_W;
+
+  logic [ (1 << SYNDROME_LOW_W)-1:0] base_syndrome_low_r;
+  logic [(1 << BASE_HIGH_W)-1:0]     base_syndrome_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (active_1_r) begin
+      base_syndrome_low_r  <= (1 << SYNDROME_LOW_W)'(1) <<
+          base_syndrome[walk_1_r.gen][SYNDROME_LOW_W-1:0];
+      base_syndrome_high_r <= {(1 << BASE_HIGH_W) {base_syndrome[walk_1_r.gen][BASE_HAMMING_W]}} &
+          ((1 << BASE_HIGH_W)'(1) << base_syndrome[walk_1_r.gen][BASE_HAMMING_W-1:SYNDROME_LOW_W]);
+    end
+  end
+
   cla_ecc_fix #(
       .DATA_W(NODE_W)
   ) u_node_fix (
@@ -261,15 +328,52 @@ module cla_tree_level
     );
   end
 
-  node_t node;
-  base_t base;
-  logic  base_corrected;
-  logic  base_uncorrectable;
+  assign o_node_syndrome = first_syndrome(NODE_W, 64'(node_syndrome_r));
+  for (genvar g = 0; g < 2; g++) begin : g_base_first
+    assign o_base_syndrome[g] = first_syndrome(BASE_W, 64'(base_syndrome_r[g]));
+  end
 
-  assign node = node_t'(o_node_data);
-  assign base = base_t'(o_base_data[walk_2_r.gen]);
-  assign base_corrected = o_base_corrected[walk_2_r.gen];
-  assign base_uncorrectable = o_base_uncorrectable[walk_2_r.gen];
+  node_t                  node;
+  logic  [      BASE_W-1:0] base_data;
+  base_t                  base;
+  logic                   base_corrected;
+  logic                   base_uncorrectable;
+  logic  [  SYNDROME_W-1:0] base_first;
+
+  cla_ecc_fix #(
+      .DATA_W(BASE_W)
+  ) u_lookup_base_fix (
+      .i_word         (lookup_base_word_r),
+      .i_syndrome     (lookup_base_syndrome_r),
+      .o_data         (base_data),
+      .o_corrected    (base_corrected),
+      .o_uncorrectable(base_uncorrectable)
+  );
+
+  assign node       = node_t'(o_node_data);
+  assign base       = base_t'(base_data);
+  assign base_first = first_syndrome(BASE_W, 64'(lookup_base_syndrome_r));
+
+  // Base for the child counts, corrected with one AND per bit. The full
+  // correction above fed the counts through a syndrome compare with a fanout
+  // of 30 and missed cycle 2 by 12 ps in the tree alone.
+  logic  [BASE_W-1:0] base_flip;
+  base_t              count_base;
+
+  always_comb begin
+    for (int i = 0; i < BASE_W; i++) begin
+      int unsigned position;
+      position = ecc_position(i);
+      base_flip[i] = base_syndrome_low_r[position%(1<<SYNDROME_LOW_W)] &&
+          base_syndrome_high_r[position>>SYNDROME_LOW_W];
+    end
+  end
+
+  assign count_base = base_t'(lookup_base_word_r[BASE_W-1:0] ^ base_flip);
+
+  if (ecc_segments(BASE_W) != 1 || BASE_HAMMING_W <= SYNDROME_LOW_W) begin : g_bad_base
+    $error("cla_tree_level: the base word must be one ECC segment");
+  end
 
   // Node checks that do not depend on the child
   logic node_bad;
@@ -292,46 +396,33 @@ module cla_tree_level
     end
   end
 
-  // Same-type children ahead of every child number. Each count is a small
-  // adder tree of its own, so no count waits for the one before it.
-  logic [CHILDREN-1:0][CHILDREN-2:0] same;
-  logic [CHILDREN-1:0][ CHILD_W-1:0] ahead;
+  // Child types as stored, and corrected with the same flips as the full
+  // correction: odd parity and the syndrome naming the bit. All types sit in
+  // segment 0, so at most one of them changes.
+  localparam int unsigned CHILD_TYPE_OFF = CUTS * FIELD_ID_W + 2;
+
+  child_e [CHILDREN-1:0] stored_type;
+  logic   [2*CHILDREN-1:0] type_flip;
+  child_e [CHILDREN-1:0] fixed_type;
+
+  assign stored_type = node_word_r[CHILD_TYPE_OFF+:2*CHILDREN];
 
   always_comb begin
-    for (int n = 0; n < CHILDREN; n++) begin
-      same[n] = '0;
-      for (int m = 0; m < n; m++) same[n][m] = node.child_type[m] == node.child_type[n];
-      ahead[n] = count_ones(same[n]);
+    for (int i = 0; i < 2 * CHILDREN; i++) begin
+      int unsigned position;
+      position = ecc_position(CHILD_TYPE_OFF + i);
+      type_flip[i] = syndrome_low_r[position%(1<<SYNDROME_LOW_W)] &&
+          syndrome_high_r[position>>SYNDROME_LOW_W];
     end
   end
 
-  // Range flags for every count k. The child level's depth is a constant per
-  // level, so base + k >= depth is tested as base >= depth - k, with no add.
-  logic [CHILDREN-1:0] node_over;
-  logic [CHILDREN-1:0] leaf_over;
-  logic                next_bad;
-  logic                next_following;
+  assign fixed_type = stored_type ^ type_flip;
 
-  always_comb begin
-    for (int unsigned k = 0; k < CHILDREN; k++) begin
-      node_over[k] = 1'b1;
-      for (int unsigned l = LEVEL + 1; l < NODE_STAGES; l++) begin
-        if (base.node_level == LEVEL_W'(l)) begin
-          node_over[k] = level_depth(NODE_STAGES, l) <= k ||
-              32'(base.node_index) >= level_depth(NODE_STAGES, l) - k;
-        end
-      end
-      leaf_over[k] = 32'(base.leaf_base) >= LEAVES_PER_TREE - k;
-    end
-  end
-
-  assign next_bad = base.node_level <= LEVEL_W'(LEVEL) || base.node_level >= LEVEL_W'(NODE_STAGES);
-  assign next_following = base.node_level == LEVEL_W'(LEVEL + 1);
-
-  // Child of every child number. The count picks its range flag, and the low
-  // index bits are added here. An index is a base plus a count below 8, so
-  // the add is split at bit 3: the carry of the low bits picks the high part
-  // or the high part plus one in cycle 3.
+  // Range flag, low index bits and carry of every child number. An index is
+  // a base plus a count below 8, so the add is split at bit 3: the carry of
+  // the low bits picks the high part or the high part plus one in cycle 3.
+  logic                             next_bad;
+  logic                             next_following;
   logic                             node_ecc;
   logic                             node_fail;
   logic [  HIGH_W-1:0]              node_high;
@@ -340,25 +431,24 @@ module cla_tree_level
   logic [CHILDREN-1:0][CHILD_W-1:0] child_low;
   logic [CHILDREN-1:0]              child_carry;
 
+  cla_tree_count #(
+      .NODE_STAGES(NODE_STAGES),
+      .LEVEL      (LEVEL)
+  ) u_count (
+      .i_stored_type(stored_type[CHILDREN-2:0]),
+      .i_fixed_type (fixed_type),
+      .i_base       (count_base),
+      .o_child_over (child_over),
+      .o_child_low  (child_low),
+      .o_child_carry(child_carry)
+  );
+
+  assign next_bad = base.node_level <= LEVEL_W'(LEVEL) || base.node_level >= LEVEL_W'(NODE_STAGES);
+  assign next_following = base.node_level == LEVEL_W'(LEVEL + 1);
   assign node_ecc  = o_node_uncorrectable || base_uncorrectable;
   assign node_fail = node_ecc || node_bad;
   assign node_high = HIGH_W'(base.node_index[NODE_IDX_W-1:CHILD_W]);
   assign leaf_high = base.leaf_base[LEAF_IDX_W-1:CHILD_W];
-
-  always_comb begin
-    for (int n = 0; n < CHILDREN; n++) begin
-      logic [CHILD_W-1:0] low_base;
-
-      if (node.child_type[n] == CHILD_LEAF) begin
-        low_base = base.leaf_base[CHILD_W-1:0];
-        child_over[n] = leaf_over[ahead[n]];
-      end else begin
-        low_base = base.node_index[CHILD_W-1:0];
-        child_over[n] = node_over[ahead[n]];
-      end
-      {child_carry[n], child_low[n]} = {1'b0, low_base} + {1'b0, ahead[n]};
-    end
-  end
 
   // Cycle 3 state
   walk_t                              walk_3_r;
@@ -376,6 +466,42 @@ module cla_tree_level
   logic                               next_bad_r;
   logic                               next_following_r;
   logic   [ LEVEL_W-1:0]              next_level_r;
+  walk_loc_t                          fail_loc_r;
+  walk_loc_t                          node_bad_loc_r;
+  walk_loc_t                          base_bad_loc_r;
+
+  // Words of this level for the walk's location: an uncorrectable word
+  // before a malformed one, the content before the base
+  walk_loc_t node_loc;
+  walk_loc_t base_loc;
+  walk_loc_t fail_loc;
+  walk_loc_t kept_loc;
+
+  always_comb begin
+    node_loc          = '0;
+    node_loc.word     = LOC_NODE;
+    node_loc.level    = LEVEL_W'(LEVEL);
+    node_loc.index    = walk_2_r.index;
+    node_loc.syndrome = o_node_syndrome;
+    base_loc          = node_loc;
+    base_loc.word     = LOC_BASE;
+    base_loc.syndrome = base_first;
+
+    if (o_node_uncorrectable) begin
+      fail_loc = node_loc;
+    end else if (base_uncorrectable) begin
+      fail_loc = base_loc;
+    end else begin
+      fail_loc          = node_loc;
+      fail_loc.syndrome = '0;
+    end
+
+    kept_loc = walk_2_r.loc;
+    if (active_2_r && !walk_2_r.corrected) begin
+      if (o_node_corrected) kept_loc = node_loc;
+      else if (base_corrected) kept_loc = base_loc;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,6 +513,7 @@ module cla_tree_level
       walk_3_r <= walk_2_r;
       walk_3_r.corrected <= walk_2_r.corrected ||
           (active_2_r && (o_node_corrected || base_corrected));
+      walk_3_r.loc <= kept_loc;
       walk_3_r.read_here <= walk_2_r.valid && walk_2_r.kind == WALK_NODE &&
           walk_2_r.level == LEVEL_W'(LEVEL + 1);
       active_3_r <= active_2_r;
@@ -396,7 +523,7 @@ module cla_tree_level
   end
 
   always_ff @(posedge i_clk) begin
-    child_type_r     <= node.child_type;
+    child_type_r     <= fixed_type;
     child_over_r     <= child_over;
     child_low_r      <= child_low;
     child_carry_r    <= child_carry;
@@ -407,17 +534,24 @@ module cla_tree_level
     next_bad_r       <= next_bad;
     next_following_r <= next_following;
     next_level_r     <= base.node_level;
+    fail_loc_r       <= fail_loc;
+    node_bad_loc_r   <= node_loc;
+    node_bad_loc_r.syndrome <= '0;
+    base_bad_loc_r   <= base_loc;
+    base_bad_loc_r.syndrome <= '0;
   end
 
   // Chunk compares of every endpoint against every key field, narrowed in the
   // same cycle to the field that each cut uses. A chunk of the endpoint above
   // a field's width meets zeros of the key, so there it only needs a zero
-  // test, which all fields share. With one chunk a cut bit is then a register.
-  logic [CUTS-1:0] child;
+  // test, which all fields share.
+  logic [    CUTS-1:0]              cut_low;
+  logic [    CUTS-1:0][CHUNKS-1:0] chunk_gt;
+  logic [    CUTS-1:0][CHUNKS-1:0] chunk_eq;
+  logic [CHILDREN-1:0]              child_hot;
 
   for (genvar c = 0; c < CUTS; c++) begin : g_cut
-    logic [CHUNKS-1:0] gt_r;
-    logic [CHUNKS-1:0] combined;
+    logic [CHUNKS-1:0] gt_low;
 
     for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
       logic [   CHUNK_W-1:0] endpoint_chunk;
@@ -446,15 +580,12 @@ module cla_tree_level
         end
       end
 
-      always_ff @(posedge i_clk) begin
-        gt_r[k] <= |(field_sel[c] & field_gt);
-      end
+      assign gt_low[k] = |(field_sel[c] & field_gt);
 
-      if (k == 0) begin : g_low
-        assign combined[k] = gt_r[k];
-      end else begin : g_upper
+      if (k > 0) begin : g_upper
         logic [NUM_FIELDS-1:0] field_eq;
         logic                  eq_r;
+        logic                  gt_r;
 
         for (genvar f = 0; f < NUM_FIELDS; f++) begin : g_field_eq
           if (k < (FIELD_W[f] + CHUNK_W - 1) / CHUNK_W) begin : g_key
@@ -465,14 +596,57 @@ module cla_tree_level
         end
 
         always_ff @(posedge i_clk) begin
+          gt_r <= gt_low[k];
           eq_r <= |(field_sel[c] & field_eq);
         end
 
-        assign combined[k] = gt_r[k] || (eq_r && combined[k-1]);
+        assign chunk_gt[c][k] = gt_r;
+        assign chunk_eq[c][k] = eq_r;
+      end else begin : g_lowest
+        assign chunk_gt[c][k] = 1'b0;
+        assign chunk_eq[c][k] = 1'b0;
       end
     end
 
-    assign child[c] = combined[CHUNKS-1];
+    assign cut_low[c] = gt_low[0];
+  end
+
+  // With one chunk the child number is known in cycle 2 and is registered
+  // one-hot, so each cut bit does not have to drive every child's select.
+  // Wider fields combine the chunks in cycle 3, from the top one down.
+  if (CHUNKS == 1) begin : g_child_hot
+    logic [CHILDREN-1:0] child_hot_r;
+
+    // Only chunk 0 exists, whose pair stays at zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_chunks;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_chunks = ^{chunk_gt, chunk_eq};
+
+    always_ff @(posedge i_clk) begin
+      for (int n = 0; n < CHILDREN; n++) child_hot_r[n] <= cut_low == CUTS'(n);
+    end
+
+    assign child_hot = child_hot_r;
+  end else begin : g_child_combine
+    logic [ CUTS-1:0] child;
+    logic [CHUNKS-1:0] gt_low_r [CUTS];
+
+    always_ff @(posedge i_clk) begin
+      for (int c = 0; c < CUTS; c++) gt_low_r[c][0] <= cut_low[c];
+    end
+
+    always_comb begin
+      for (int c = 0; c < CUTS; c++) begin
+        logic combined;
+        combined = gt_low_r[c][0];
+        for (int k = 1; k < CHUNKS; k++) begin
+          combined = chunk_gt[c][k] || (chunk_eq[c][k] && combined);
+        end
+        child[c] = combined;
+      end
+      for (int n = 0; n < CHILDREN; n++) child_hot[n] = child == CUTS'(n);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -483,8 +657,13 @@ module cla_tree_level
   // the rest of the walk follows from those. This keeps the load on the cut
   // bits small, which matters because the read flag goes on to the next
   // level's write enables.
+  // A reserved child and an internal child of the last level are faults of
+  // the content word, a bad level or an index out of range of the base word.
+  localparam bit LAST_LEVEL = LEVEL + 1 == NODE_STAGES;
+
   walk_e [CHILDREN-1:0] child_kind;
   logic  [CHILDREN-1:0] child_read;
+  logic  [CHILDREN-1:0] child_base_bad;
 
   always_comb begin
     for (int n = 0; n < CHILDREN; n++) begin
@@ -496,6 +675,8 @@ module cla_tree_level
         CHILD_RSVD:     bad = 1'b1;
         default:        bad = 1'b0;
       endcase
+      child_base_bad[n] = child_type_r[n] == CHILD_LEAF ||
+          (child_type_r[n] == CHILD_INTERNAL && !LAST_LEVEL);
 
       // An uncorrectable word is reported as such even if it also looks malformed
       if (node_fail_r || bad) begin
@@ -512,13 +693,28 @@ module cla_tree_level
   end
 
   walk_e               kind;
+  logic                read;
+  logic                base_bad;
   logic                carry;
   logic  [CHILD_W-1:0] low;
   logic  [ HIGH_W-1:0] high;
 
-  assign kind  = child_kind[child];
-  assign carry = child_carry_r[child];
-  assign low   = child_low_r[child];
+  always_comb begin
+    logic [1:0] kind_bits;
+    kind_bits = '0;
+    read      = 1'b0;
+    base_bad  = 1'b0;
+    carry     = 1'b0;
+    low       = '0;
+    for (int n = 0; n < CHILDREN; n++) begin
+      kind_bits = kind_bits | ({2{child_hot[n]}} & child_kind[n]);
+      read      = read | (child_hot[n] & child_read[n]);
+      base_bad  = base_bad | (child_hot[n] & child_base_bad[n]);
+      carry     = carry | (child_hot[n] & child_carry_r[n]);
+      low       = low | ({CHILD_W{child_hot[n]}} & child_low_r[n]);
+    end
+    kind = walk_e'(kind_bits);
+  end
 
   always_comb begin
     if (kind == WALK_LEAF) high = carry ? leaf_high_up_r : leaf_high_r;
@@ -529,7 +725,7 @@ module cla_tree_level
     o_walk = walk_3_r;
     if (active_3_r) begin
       o_walk.kind = kind;
-      o_walk.read_here = child_read[child];
+      o_walk.read_here = read;
       o_walk.level = '0;
       o_walk.index = '0;
       case (kind)
@@ -538,8 +734,13 @@ module cla_tree_level
           o_walk.index = {high, low};
         end
         WALK_LEAF:  o_walk.index = {high, low};
-        WALK_ERROR: o_walk.malformed = !node_ecc_r;
-        default:    ;
+        WALK_ERROR: begin
+          o_walk.malformed = !node_ecc_r;
+          if (node_fail_r) o_walk.loc = fail_loc_r;
+          else if (base_bad) o_walk.loc = base_bad_loc_r;
+          else o_walk.loc = node_bad_loc_r;
+        end
+        default: ;
       endcase
     end
   end
@@ -571,10 +772,23 @@ module cla_tree_level
 
   a_no_clear_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |-> !lookup_read && !i_acc_valid);
+      clear_r |-> !lookup_read && !i_acc_valid);
+
+  a_acc_addr_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid |-> other_addr == acc_addr);
+
+  a_type_fix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_2_r && !o_node_uncorrectable |-> fixed_type == node.child_type);
+
+  a_count_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_2_r && !base_uncorrectable |-> count_base == base);
 
   a_child_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_3_r |-> !$isunknown(child));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_3_r |-> !$isunknown(child_hot) && $onehot(child_hot));
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // Unit testbench of cla_tree
 //
-// +TEST selects tree_random, tree_malformed, tree_ecc or
-// tree_access_under_traffic. The walk model below follows the tree walk and
+// +TEST selects tree_random, tree_malformed, tree_ecc, tree_access_under_traffic
+// or tree_scrub. The walk model below follows the tree walk and
 // malformed-table rules of the interface specification and decodes every word
-// from its documented bit positions, so it shares no code with the RTL.
+// from its documented bit positions, so it shares no code with the RTL. The
+// layout comes from the package of the file list.
 `timescale 1ns / 1ps
 
 module cla_tree_tb
@@ -45,6 +46,7 @@ module cla_tree_tb
   logic                                   dut_acc_valid;
   acc_op_t                                dut_acc_op;
   logic                                   dut_acc_ready;
+  logic                                   dut_acc_cancel;
   logic                                   dut_ret_valid;
   acc_ret_t                               dut_ret;
   logic                                   dut_clear_done;
@@ -64,6 +66,7 @@ module cla_tree_tb
       .i_acc_valid (dut_acc_valid),
       .i_acc_op    (dut_acc_op),
       .o_acc_ready (dut_acc_ready),
+      .i_acc_cancel(dut_acc_cancel),
       .o_ret_valid (dut_ret_valid),
       .o_ret       (dut_ret),
       .o_clear_done(dut_clear_done)
@@ -136,11 +139,57 @@ module cla_tree_tb
   // ---------------------------------------------------------------------------
   wide_t       node_mem   [int];
   int unsigned node_inject[int];
+  int unsigned node_flip  [int];
   wide_t       base_mem   [int];
   int unsigned base_inject[int];
   wide_t       leaf_mem   [int];
   int unsigned leaf_inject[int];
   wide_t       root_mem   [2];
+  int unsigned root_inject[2];
+
+  // Data widths of the words, from the specification
+  localparam int unsigned BASE_BITS = 30;
+  localparam int unsigned LEAF_BITS = 32;
+  localparam int unsigned ROOT_BITS = 20;
+
+  // Syndrome of segment 0 after the injected flips of data bit 0 (position
+  // 3) and data bit 1 (position 5): the Hamming bits, then the overall parity
+  function automatic int unsigned injected_syndrome(input int unsigned data_bits,
+                                                    input int unsigned inject);
+    int unsigned seg_bits;
+    int unsigned hamming;
+    seg_bits = data_bits < 64 ? data_bits : 64;
+    hamming = 0;
+    while ((1 << hamming) < seg_bits + hamming + 1) hamming++;
+    if (inject == 1) return (1 << hamming) | 3;
+    if (inject == 2) return 3 ^ 5;
+    return 0;
+  endfunction
+
+  // Position code of data bit i of a segment: the i-th integer from 3 upward
+  // that is not a power of two
+  function automatic int unsigned bit_position(input int unsigned bit_index);
+    int unsigned position;
+    int unsigned seen;
+    position = 2;
+    seen = 0;
+    while (seen <= bit_index) begin
+      position++;
+      if ((position & (position - 1)) != 0) seen++;
+    end
+    return position;
+  endfunction
+
+  // Content words may carry a single flip at another data bit of segment 0
+  function automatic int unsigned content_syndrome(input int key, input int unsigned inject);
+    int unsigned flip;
+    int unsigned hamming;
+    flip = node_flip.exists(key) ? node_flip[key] : 0;
+    if (inject != 1 || flip == 0) return injected_syndrome(node_bits, inject);
+    hamming = 0;
+    while ((1 << hamming) < 64 + hamming + 1) hamming++;
+    return (1 << hamming) | bit_position(flip);
+  endfunction
 
   function automatic int node_key(input int unsigned level, input int unsigned index);
     return int'(level * 8192 + index);
@@ -188,6 +237,8 @@ module cla_tree_tb
     int unsigned mask;
     end_e        how;
     int unsigned nodes;
+    bit          type_fixed;
+    err_loc_t    loc;
   } walk_result_t;
 
   function automatic walk_result_t no_result();
@@ -199,7 +250,34 @@ module cla_tree_tb
     result.mask = 0;
     result.how = END_MISS;
     result.nodes = 0;
+    result.type_fixed = 0;
+    result.loc = '0;
     return result;
+  endfunction
+
+  function automatic err_loc_t make_loc(input table_e table_sel, input bit gen,
+                                        input int unsigned stage, input int unsigned index,
+                                        input int unsigned syndrome);
+    err_loc_t loc;
+    loc.table_sel = table_sel;
+    loc.gen = gen;
+    loc.stage = LEVEL_W'(stage);
+    loc.index = 16'(index);
+    loc.syndrome = SYNDROME_W'(syndrome);
+    return loc;
+  endfunction
+
+  // The first corrected word stays the location unless an error comes later
+  function automatic void note_corrected(ref walk_result_t result, input err_loc_t loc);
+    if (!result.corrected) result.loc = loc;
+    result.corrected = 1;
+  endfunction
+
+  function automatic void note_error(ref walk_result_t result, input end_e how,
+                                     input err_loc_t loc);
+    result.error = 1;
+    result.how = how;
+    result.loc = loc;
   endfunction
 
   function automatic walk_result_t model_walk(input wide_t key, input bit gen);
@@ -212,6 +290,13 @@ module cla_tree_tb
 
     result = no_result();
     root   = root_mem[gen];
+    if (root_inject[gen] == 2) begin
+      note_error(result, END_ECC, make_loc(TBL_ROOT, gen, 0, 0, injected_syndrome(ROOT_BITS, 2)));
+      return result;
+    end
+    if (root_inject[gen] == 1) begin
+      note_corrected(result, make_loc(TBL_ROOT, gen, 0, 0, injected_syndrome(ROOT_BITS, 1)));
+    end
     if (!root[19]) return result;
 
     at_leaf = root[18];
@@ -219,8 +304,7 @@ module cla_tree_tb
     level = root[17:13];
     leaf_index = index;
     if (!at_leaf && (level >= NODE_STAGES || index >= depth_of(level))) begin
-      result.error = 1;
-      result.how   = END_ROOT_BAD;
+      note_error(result, END_ROOT_BAD, make_loc(TBL_ROOT, gen, 0, 0, 0));
       return result;
     end
 
@@ -233,23 +317,44 @@ module cla_tree_tb
       int unsigned child;
       int unsigned kind;
       int unsigned same_before;
+      err_loc_t node_at;
+      err_loc_t base_at;
 
       result.nodes++;
       content = stored(node_mem, node_key(level, index));
       content_inject = stored_inject(node_inject, node_key(level, index));
       base = stored(base_mem, base_key(gen, level, index));
       base_inject_now = stored_inject(base_inject, base_key(gen, level, index));
-      if (content_inject == 1 || base_inject_now == 1) result.corrected = 1;
-      if (content_inject == 2 || base_inject_now == 2) begin
-        result.error = 1;
-        result.how   = END_ECC;
+      node_at = make_loc(TBL_NODE, 0, level, index, 0);
+      base_at = make_loc(TBL_BASE, gen, level, index, 0);
+      // Both words are read together, so a corrected word counts even when
+      // the other one fails
+      if (content_inject == 1) begin
+        node_at.syndrome = SYNDROME_W'(content_syndrome(node_key(level, index), 1));
+        if (node_flip.exists(node_key(level, index)) && node_flip[node_key(level, index)] >= 11)
+          result.type_fixed = 1;
+        note_corrected(result, node_at);
+        node_at.syndrome = '0;
+      end
+      if (base_inject_now == 1) begin
+        base_at.syndrome = SYNDROME_W'(injected_syndrome(BASE_BITS, 1));
+        note_corrected(result, base_at);
+        base_at.syndrome = '0;
+      end
+      if (content_inject == 2) begin
+        node_at.syndrome = SYNDROME_W'(content_syndrome(node_key(level, index), 2));
+        note_error(result, END_ECC, node_at);
+        return result;
+      end
+      if (base_inject_now == 2) begin
+        base_at.syndrome = SYNDROME_W'(injected_syndrome(BASE_BITS, 2));
+        note_error(result, END_ECC, base_at);
         return result;
       end
 
       cuts = content[1:0];
       if (cuts == 0) begin
-        result.error = 1;
-        result.how   = END_CUTS_ZERO;
+        note_error(result, END_CUTS_ZERO, node_at);
         return result;
       end
       child = 0;
@@ -259,8 +364,7 @@ module cla_tree_tb
         if (c < cuts) begin
           field = (content >> (2 + 3 * c)) & 7;
           if (field >= NUM_FIELDS) begin
-            result.error = 1;
-            result.how   = END_FIELD_BAD;
+            note_error(result, END_FIELD_BAD, node_at);
             return result;
           end
           endpoint = (content >> (ENDPOINT_OFF + c * FIELD_MAX_W)) & low_mask(FIELD_MAX_W);
@@ -280,20 +384,17 @@ module cla_tree_tb
           int unsigned next_level;
           int unsigned next_index;
           if (level == NODE_STAGES - 1) begin
-            result.error = 1;
-            result.how   = END_LAST_LEVEL;
+            note_error(result, END_LAST_LEVEL, node_at);
             return result;
           end
           next_level = base[4:0];
           next_index = base[16:5] + same_before;
           if (next_level <= level || next_level >= NODE_STAGES) begin
-            result.error = 1;
-            result.how   = END_LEVEL_BAD;
+            note_error(result, END_LEVEL_BAD, base_at);
             return result;
           end
           if (next_index >= depth_of(next_level)) begin
-            result.error = 1;
-            result.how   = END_INDEX_BAD;
+            note_error(result, END_INDEX_BAD, base_at);
             return result;
           end
           level = next_level;
@@ -302,15 +403,13 @@ module cla_tree_tb
         2: begin
           leaf_index = base[29:17] + same_before;
           if (leaf_index >= SPEC_LEAVES) begin
-            result.error = 1;
-            result.how   = END_LEAF_BAD;
+            note_error(result, END_LEAF_BAD, base_at);
             return result;
           end
           at_leaf = 1;
         end
         default: begin
-          result.error = 1;
-          result.how   = END_RESERVED;
+          note_error(result, END_RESERVED, node_at);
           return result;
         end
       endcase
@@ -321,15 +420,17 @@ module cla_tree_tb
       int unsigned inject;
       leaf   = stored(leaf_mem, int'(leaf_index));
       inject = stored_inject(leaf_inject, int'(leaf_index));
-      if (inject == 1) result.corrected = 1;
       if (inject == 2) begin
-        result.error = 1;
-        result.how   = END_ECC;
+        note_error(result, END_ECC, make_loc(TBL_LEAF, 0, 0, leaf_index,
+                                             injected_syndrome(LEAF_BITS, 2)));
         return result;
       end
+      if (inject == 1) begin
+        note_corrected(result, make_loc(TBL_LEAF, 0, 0, leaf_index,
+                                        injected_syndrome(LEAF_BITS, 1)));
+      end
       if (leaf[15:0] >= SPEC_BUCKETS) begin
-        result.error = 1;
-        result.how   = END_BUCKET_BAD;
+        note_error(result, END_BUCKET_BAD, make_loc(TBL_LEAF, 0, 0, leaf_index, 0));
         return result;
       end
       result.hit = 1;
@@ -354,6 +455,7 @@ module cla_tree_tb
   int unsigned  lookups;
   int unsigned  outcome_count   [ END_KINDS];
   int unsigned  corrected_count;
+  int unsigned  type_fixed_count;
   int unsigned  deep_count;
   int unsigned  ret_expected;
   wide_t        endpoint_pool   [         $];
@@ -401,13 +503,14 @@ module cla_tree_tb
           check(
               dut_out.gen === want_gen && dut_out.hit === want.hit &&
                 dut_out.error === want.error && dut_out.corrected === want.corrected &&
+                dut_out.loc === want.loc &&
                 (!want.hit || (dut_out.bucket === BUCKET_W'(want.bucket) &&
                                dut_out.slot_mask === MASK_W'(want.mask))),
               $sformatf(
               {
                 "cycle %0d: out gen %b hit %b error %b corrected %b bucket %0d ",
-                "mask %h, expected gen %b hit %b error %b corrected %b bucket %0d ",
-                "mask %h (%s)"
+                "mask %h loc %h, expected gen %b hit %b error %b corrected %b bucket %0d ",
+                "mask %h loc %h (%s)"
               },
               cycle,
               dut_out.gen,
@@ -416,12 +519,14 @@ module cla_tree_tb
               dut_out.corrected,
               dut_out.bucket,
               dut_out.slot_mask,
+              dut_out.loc,
               want_gen,
               want.hit,
               want.error,
               want.corrected,
               want.bucket,
               want.mask,
+              want.loc,
               want.how.name()
               ));
         end
@@ -441,6 +546,7 @@ module cla_tree_tb
           lookups++;
           outcome_count[want.how]++;
           if (want.corrected) corrected_count++;
+          if (want.type_fixed) type_fixed_count++;
           if (want.nodes >= 3) deep_count++;
         end
         expect_pipe.push_back(want);
@@ -523,6 +629,7 @@ module cla_tree_tb
     if (write_content) begin
       node_mem[node_key(level, index)] = content;
       node_inject[node_key(level, index)] = inject;
+      node_flip[node_key(level, index)] = 0;
     end
     if (write_base) begin
       base_mem[base_key(gen, level, index)] = base;
@@ -545,7 +652,6 @@ module cla_tree_tb
     check(ret == '0, "write returned data");
   endtask
 
-  // Root registers hold no check bits, so an injection request leaves them alone
   task automatic write_root(input bit gen, input wide_t root, input int unsigned inject);
     acc_op_t  op;
     acc_ret_t ret;
@@ -554,6 +660,7 @@ module cla_tree_tb
     op.data_b = DATA_B_W'(root);
     op.inject = inject_of(inject);
     root_mem[gen] = root;
+    root_inject[gen] = inject;
     access (op, ret);
     check(ret == '0, "write returned data");
   endtask
@@ -585,20 +692,24 @@ module cla_tree_tb
       end
       default: begin
         want   = root_mem[gen];
-        inject = 0;
-        width  = 20;
+        inject = root_inject[gen];
+        width  = ROOT_BITS;
       end
     endcase
     want &= low_mask(width);
     access (op, ret);
-    check(ret.corrected === (inject == 1) && ret.uncorrectable === (inject == 2), $sformatf(
-          "read %s stage %0d index %0d gen %0d: flags %b%b, injected %0d",
+    check(ret.corrected === (inject == 1) && ret.uncorrectable === (inject == 2) &&
+          !ret.cancelled && ret.syndrome === SYNDROME_W'(table_sel == TBL_NODE ?
+          content_syndrome(node_key(stage, index), inject) : injected_syndrome(width, inject)),
+          $sformatf(
+          "read %s stage %0d index %0d gen %0d: flags %b%b syndrome %h, injected %0d",
           table_sel.name(),
           stage,
           index,
           gen,
           ret.corrected,
           ret.uncorrectable,
+          ret.syndrome,
           inject
           ));
     // The data of an uncorrectable word is not defined
@@ -879,11 +990,33 @@ module cla_tree_tb
     traffic_new_roots(6, 500, 85);
   endtask
 
+  // Flips a type bit of child 0 or 1 in a clean content word of level 0,
+  // whose words are flops. Every later child's count includes those types, so
+  // lookups must correct the type before they count.
+  task automatic flip_child_type(input int unsigned index);
+    int key;
+    int unsigned flip;
+    key = node_key(0, index);
+    if (stored_inject(node_inject, key) != 0) return;
+    flip = 11 + pick(4);
+    @(negedge clk);
+    u_dut.g_level[0].u_level.u_node_ram.g_flops.mem[index][flip] =
+        !u_dut.g_level[0].u_level.u_node_ram.g_flops.mem[index][flip];
+    node_inject[key] = 1;
+    node_flip[key] = flip;
+  endtask
+
   task automatic test_ecc();
     inject_percent = 8;
     for (int round = 0; round < 2; round++) begin
       build_tree(0, 2, 1);
       build_bases(1, 2);
+      // A read of the next word moves the RAM's read address off the word
+      // that is flipped, whose read data would change under the RAM's checks
+      for (int unsigned i = 0; i < depth_of(0); i++) begin
+        read_check(TBL_NODE, 0, (i + 1) % depth_of(0), 0);
+        flip_child_type(i);
+      end
       read_all(2);
       traffic_new_roots(10, 500, 80);
       drain();
@@ -910,6 +1043,224 @@ module cla_tree_tb
     drain();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scrubs
+  // ---------------------------------------------------------------------------
+  int unsigned scrub_count[3];
+
+  // Data bits and injection of one word, from the reference tables
+  task automatic word_state(input table_e table_sel, input int unsigned stage,
+                            input int unsigned index, input bit gen, output wide_t want,
+                            output int unsigned inject, output int unsigned width);
+    case (table_sel)
+      TBL_NODE: begin
+        want   = stored(node_mem, node_key(stage, index));
+        inject = stored_inject(node_inject, node_key(stage, index));
+        width  = node_bits;
+      end
+      TBL_BASE: begin
+        want   = stored(base_mem, base_key(gen, stage, index));
+        inject = stored_inject(base_inject, base_key(gen, stage, index));
+        width  = BASE_BITS;
+      end
+      TBL_LEAF: begin
+        want   = stored(leaf_mem, int'(index));
+        inject = stored_inject(leaf_inject, int'(index));
+        width  = LEAF_BITS;
+      end
+      default: begin
+        want   = root_mem[gen];
+        inject = root_inject[gen];
+        width  = ROOT_BITS;
+      end
+    endcase
+  endtask
+
+  // A corrected word is written back clean, an uncorrectable one is left
+  task automatic clear_inject(input table_e table_sel, input int unsigned stage,
+                              input int unsigned index, input bit gen);
+    case (table_sel)
+      TBL_NODE: node_inject[node_key(stage, index)] = 0;
+      TBL_BASE: base_inject[base_key(gen, stage, index)] = 0;
+      TBL_LEAF: leaf_inject[int'(index)] = 0;
+      default:  root_inject[gen] = 0;
+    endcase
+  endtask
+
+  task automatic scrub_check(input table_e table_sel, input int unsigned stage,
+                             input int unsigned index, input bit gen);
+    acc_op_t op;
+    acc_ret_t ret;
+    wide_t want;
+    int unsigned inject;
+    int unsigned width;
+    word_state(table_sel, stage, index, gen, want, inject, width);
+    op = new_op(table_sel, stage, index, gen);
+    op.scrub = 1'b1;
+    access (op, ret);
+    check(ret.corrected === (inject == 1) && ret.uncorrectable === (inject == 2) &&
+          !ret.cancelled && ret.syndrome === SYNDROME_W'(table_sel == TBL_NODE ?
+          content_syndrome(node_key(stage, index), inject) : injected_syndrome(width, inject)),
+          $sformatf(
+          "scrub %s stage %0d index %0d gen %0d: flags %b%b%b syndrome %h, injected %0d",
+          table_sel.name(),
+          stage,
+          index,
+          gen,
+          ret.cancelled,
+          ret.corrected,
+          ret.uncorrectable,
+          ret.syndrome,
+          inject
+          ));
+    scrub_count[inject]++;
+    if (inject == 1) clear_inject(table_sel, stage, index, gen);
+  endtask
+
+  // Every word of one region, both bases, and the root of that generation
+  task automatic scrub_region(input int unsigned region, input bit do_read);
+    for (int unsigned l = 0; l < NODE_STAGES; l++) begin
+      for (
+          int unsigned i = region_lo(fill_of(l), region); i < region_hi(fill_of(l), region); i++
+      ) begin
+        scrub_check(TBL_NODE, l, i, 0);
+        scrub_check(TBL_BASE, l, i, 0);
+        scrub_check(TBL_BASE, l, i, 1);
+        if (do_read) begin
+          read_check(TBL_NODE, l, i, 0);
+          read_check(TBL_BASE, l, i, 0);
+          read_check(TBL_BASE, l, i, 1);
+        end
+      end
+    end
+    for (int unsigned i = region_lo(LEAF_FILL, region); i < region_hi(LEAF_FILL, region); i++) begin
+      scrub_check(TBL_LEAF, 0, i, 0);
+      if (do_read) read_check(TBL_LEAF, 0, i, 0);
+    end
+    scrub_check(TBL_ROOT, 0, 0, region % 2);
+    if (do_read) read_check(TBL_ROOT, 0, 0, region % 2);
+  endtask
+
+  // A scrub with a cancel a given number of cycles after it was taken. The
+  // cancel counts while the scrub has not read, which without traffic is only
+  // the encode cycle.
+  task automatic scrub_cancel(input table_e table_sel, input int unsigned stage,
+                              input int unsigned index, input bit gen, input int unsigned delay,
+                              input bit expect_cancel);
+    acc_op_t op;
+    wide_t want;
+    int unsigned inject;
+    int unsigned width;
+    int unsigned waited;
+    word_state(table_sel, stage, index, gen, want, inject, width);
+    op = new_op(table_sel, stage, index, gen);
+    op.scrub = 1'b1;
+    while (!dut_acc_ready) @(negedge clk);
+    dut_acc_valid = 1'b1;
+    dut_acc_op = op;
+    ret_expected++;
+    @(negedge clk);
+    dut_acc_valid = 1'b0;
+    dut_acc_op = '0;
+    waited = 0;
+    for (int d = 1; d < delay && !dut_ret_valid; d++) begin
+      @(negedge clk);
+      waited++;
+    end
+    dut_acc_cancel = 1'b1;
+    @(negedge clk);
+    dut_acc_cancel = 1'b0;
+    waited = 0;
+    while (!dut_ret_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > OP_TIMEOUT) $fatal(1, "FAIL cla_tree_tb %s: no return after a cancel", test_name);
+    end
+    if (expect_cancel) begin
+      check(waited <= 1 && dut_ret.cancelled === 1'b1 && !dut_ret.corrected,
+            $sformatf("cancel after %0d cycles: return %0d cycles later, cancelled %b",
+                      delay, waited + 1, dut_ret.cancelled));
+    end else begin
+      check(dut_ret.cancelled === 1'b0 && dut_ret.corrected === (inject == 1), $sformatf(
+            "cancel after %0d cycles: cancelled %b corrected %b, expected a finished scrub",
+            delay, dut_ret.cancelled, dut_ret.corrected));
+      if (inject == 1) clear_inject(table_sel, stage, index, gen);
+    end
+  endtask
+
+  // Host writes and scrubs of one word in the orders the block allows: the
+  // host's word must survive in each.
+  task automatic scrub_races();
+    for (int unsigned l = 0; l < NODE_STAGES; l += 3) begin
+      wide_t content;
+      wide_t base;
+      int unsigned i;
+      i = pick(depth_of(l));
+
+      // Corrected word, scrub cancelled before its read, then the host write
+      content = make_content(l);
+      write_node(l, i, 0, 1'b1, content, 1'b1, make_base(l, content, 2), 1);
+      scrub_cancel(TBL_NODE, l, i, 0, 1, 1'b1);
+      read_check(TBL_NODE, l, i, 0);
+      content = make_content(l);
+      write_node(l, i, 0, 1'b1, content, 1'b0, '0, 0);
+      read_check(TBL_NODE, l, i, 0);
+
+      // Cancel after the read is ignored and the word is written back
+      base = make_base(l, content, 2);
+      write_node(l, i, 1, 1'b0, '0, 1'b1, base, 1);
+      scrub_cancel(TBL_BASE, l, i, 1, 2, 1'b0);
+      read_check(TBL_BASE, l, i, 1);
+
+      // Write-back first, then the host write
+      write_node(l, i, 0, 1'b0, '0, 1'b1, make_base(l, content, 2), 1);
+      scrub_check(TBL_BASE, l, i, 0);
+      write_node(l, i, 0, 1'b0, '0, 1'b1, make_base(l, content, 2), 0);
+      read_check(TBL_BASE, l, i, 0);
+
+      // Host write first, then the scrub, which finds a clean word
+      write_node(l, i, 0, 1'b1, make_content(l), 1'b0, '0, 0);
+      scrub_check(TBL_NODE, l, i, 0);
+      read_check(TBL_NODE, l, i, 0);
+    end
+
+    // Leaf and root, cancelled and not
+    write_leaf(7, make_leaf(), 1);
+    scrub_cancel(TBL_LEAF, 0, 7, 0, 1, 1'b1);
+    read_check(TBL_LEAF, 0, 7, 0);
+    scrub_cancel(TBL_LEAF, 0, 7, 0, 2, 1'b0);
+    read_check(TBL_LEAF, 0, 7, 0);
+    write_root(1, root_mem[1], 1);
+    scrub_cancel(TBL_ROOT, 0, 0, 1, 1, 1'b1);
+    read_check(TBL_ROOT, 0, 0, 1);
+    scrub_check(TBL_ROOT, 0, 0, 1);
+    read_check(TBL_ROOT, 0, 0, 1);
+  endtask
+
+  // Generation g lives in region g. While keys of one generation run, every
+  // word of the other region is scrubbed and read back.
+  task automatic test_scrub();
+    shallow_roots = 1'b1;
+    inject_percent = 30;
+    build_tree(0, 0, 1);
+    build_tree(1, 1, 1);
+    for (int round = 0; round < 2; round++) begin
+      bit live;
+      live = round % 2;
+      traffic_gen = live;
+      traffic_percent = 90;
+      scrub_region(!live, 1'b1);
+      traffic_percent = 0;
+      wait_cycles(TREE_LAT + 2);
+    end
+    run_traffic(2000, 100, -1);
+    drain();
+    inject_percent = 0;
+    scrub_races();
+    run_traffic(1000, 100, -1);
+    drain();
+  endtask
+
   task automatic require(input bit ok, input string what);
     check(ok, {"coverage: ", what});
   endtask
@@ -924,6 +1275,7 @@ module cla_tree_tb
     errors = 0;
     lookups = 0;
     corrected_count = 0;
+    type_fixed_count = 0;
     deep_count = 0;
     ret_expected = 0;
     traffic_percent = 0;
@@ -932,10 +1284,14 @@ module cla_tree_tb
     malformed_kind = END_KINDS;
     shallow_roots = 1'b0;
     inject_percent = 0;
+    foreach (scrub_count[i]) scrub_count[i] = 0;
     foreach (outcome_count[i]) outcome_count[i] = 0;
     foreach (key_pipe[i]) key_pipe[i] = '0;
     root_mem[0] = '0;
     root_mem[1] = '0;
+    root_inject[0] = 0;
+    root_inject[1] = 0;
+    dut_acc_cancel = 1'b0;
 
     dut_valid = 1'b0;
     dut_gen = 1'b0;
@@ -965,6 +1321,7 @@ module cla_tree_tb
       "tree_malformed": test_malformed();
       "tree_ecc": test_ecc();
       "tree_access_under_traffic": test_access_under_traffic();
+      "tree_scrub": test_scrub();
       default: $fatal(1, "FAIL cla_tree_tb: unknown test %s", test_name);
     endcase
     drain();
@@ -972,6 +1329,7 @@ module cla_tree_tb
 
     $display("cla_tree_tb %s: NODE_STAGES %0d, layout %s, %0d lookups, %0d deep, %0d corrected",
              test_name, NODE_STAGES, LAYOUT_NAME, lookups, deep_count, corrected_count);
+    $display("  %0d lookups through a corrected child type", type_fixed_count);
     for (int k = 0; k < END_KINDS; k++) begin
       end_e kind;
       kind = end_e'(k);
@@ -993,6 +1351,12 @@ module cla_tree_tb
       "tree_ecc": begin
         require(corrected_count >= 20, "corrected lookups");
         require(outcome_count[END_ECC] >= 20, "uncorrectable lookups");
+        require(type_fixed_count >= 20, "lookups through a corrected child type");
+      end
+      "tree_scrub": begin
+        require(scrub_count[0] >= 100, "scrubs of clean words");
+        require(scrub_count[1] >= 20, "scrubs with a write-back");
+        require(scrub_count[2] >= 20, "scrubs of uncorrectable words");
       end
       default: begin
         for (int k = END_ECC; k < END_KINDS; k++) begin
