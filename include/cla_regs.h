@@ -44,6 +44,11 @@
 #define CLA_MISS_CNT_LO      0x090u
 #define CLA_MISS_CNT_HI      0x094u
 #define CLA_SAVED_CPL(i)     (0x0A0u + 4u * (uint32_t)(i))
+#define CLA_SCRUB_CTRL       0x0B0u
+#define CLA_SCRUB_PASS       0x0B4u
+#define CLA_SCRUB_POS        0x0B8u
+#define CLA_ECC_CORR_T(k)    (0x100u + 8u * (uint32_t)(k))
+#define CLA_ECC_UNCORR_T(k)  (0x104u + 8u * (uint32_t)(k))
 #define CLA_PROFILE(p, f)    (0x400u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(f))
 
 #define CLA_ID_VALUE         0x434C4131u
@@ -91,7 +96,8 @@
 #define CLA_INT_ECC_UNCORR  (1u << 3)
 #define CLA_INT_LOG_OVF     (1u << 4)
 #define CLA_INT_CLEAR_DONE  (1u << 5)
-#define CLA_INT_ALL         0x3Fu
+#define CLA_INT_LOG         (1u << 6)
+#define CLA_INT_ALL         0x7Fu
 
 #define CLA_CMD_BASE_LO_MASK  0xFFFFFF80u
 #define CLA_CPL_BASE_LO_MASK  0xFFFFFFF0u
@@ -106,6 +112,23 @@
 #define CLA_ERR_LOG_COUNT_MASK      0x1Fu
 #define CLA_ERR_LOG_OVERFLOW        (1u << 31)
 #define CLA_ERR_LOG_DEPTH           16u
+/* Corrected entries enter only while the log holds fewer than this */
+#define CLA_ERR_LOG_CORR_LIMIT      8u
+
+#define CLA_SCRUB_CTRL_ENABLE          (1u << 0)
+#define CLA_SCRUB_CTRL_INTERVAL_SHIFT  16
+#define CLA_SCRUB_CTRL_INTERVAL_MASK   0xFFFFu
+
+#define CLA_SCRUB_POS_INDEX_SHIFT   0
+#define CLA_SCRUB_POS_INDEX_MASK    0xFFFFu
+#define CLA_SCRUB_POS_STAGE_SHIFT   16
+#define CLA_SCRUB_POS_STAGE_MASK    0x1Fu
+#define CLA_SCRUB_POS_GEN_SHIFT     21
+#define CLA_SCRUB_POS_GEN_MASK      0x1u
+#define CLA_SCRUB_POS_TREE_SHIFT    24
+#define CLA_SCRUB_POS_TREE_MASK     0xFu
+#define CLA_SCRUB_POS_TABLE_SHIFT   28
+#define CLA_SCRUB_POS_TABLE_MASK    0xFu
 
 #define CLA_PROFILE_OFFSET_SHIFT    0
 #define CLA_PROFILE_OFFSET_MASK     0x1FFu
@@ -143,6 +166,11 @@
 #define CLA_TBL_ACTION   6u
 #define CLA_TBL_OVF      7u
 #define CLA_TBL_COUNTER  8u
+#define CLA_NUM_TABLES   9u
+
+/* Counter copies, the stage of a counter TBL_RD */
+#define CLA_CTR_COPY_A  0u
+#define CLA_CTR_COPY_B  1u
 
 /* Completion status */
 #define CLA_ST_OK         0x00u
@@ -161,7 +189,12 @@
 #define CLA_LOG_LOOKUP_ECC     0x10u
 #define CLA_LOG_LOOKUP_BAD     0x11u
 #define CLA_LOG_ACTION_ECC     0x12u
+#define CLA_LOG_LOOKUP_CORR    0x13u
+#define CLA_LOG_COUNTER_ECC    0x14u
 #define CLA_LOG_READ_ECC       0x20u
+#define CLA_LOG_READ_CORR      0x21u
+#define CLA_LOG_SCRUB_CORR     0x30u
+#define CLA_LOG_SCRUB_ECC      0x31u
 
 /* Descriptor header, first 64-bit word (bits [63:0]) */
 #define CLA_DESC_OPCODE_SHIFT   0
@@ -217,10 +250,14 @@
 #define CLA_LOG_TABLE_MASK        0xFull
 #define CLA_LOG_STAGE_SHIFT       16
 #define CLA_LOG_STAGE_MASK        0x1Full
+#define CLA_LOG_GEN_SHIFT         21
+#define CLA_LOG_GEN_MASK          0x1ull
 #define CLA_LOG_INDEX_SHIFT       24
 #define CLA_LOG_INDEX_MASK        0xFFFFull
 #define CLA_LOG_DESC_INDEX_SHIFT  40
 #define CLA_LOG_DESC_INDEX_MASK   0xFFFFull
+#define CLA_LOG_SYNDROME_SHIFT    56
+#define CLA_LOG_SYNDROME_MASK     0xFFull
 
 #define CLA_GET64(word, name) (((uint64_t)(word) >> name##_SHIFT) & name##_MASK)
 #define CLA_PUT64(name, val)  (((uint64_t)(val) & name##_MASK) << name##_SHIFT)

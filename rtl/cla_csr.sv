@@ -55,6 +55,15 @@ module cla_csr
     input  logic                          i_stat_uncorr,
     input  logic                          i_log_res_valid,
     input  log_entry_t                    i_log_res,
+    input  ecc_event_t                    i_event_lookup,
+    // Scrubber
+    output logic                          o_scrub_enable,
+    output logic       [            15:0] o_scrub_interval,
+    input  logic                          i_scrub_pass,
+    input  logic       [            31:0] i_scrub_position,
+    input  logic                          i_log_scrub_valid,
+    input  log_entry_t                    i_log_scrub,
+    input  ecc_event_t                    i_event_scrub,
     // Command engine
     output logic                          o_ring_en,
     output logic                          o_resume,
@@ -78,7 +87,8 @@ module cla_csr
     input  logic                          i_read_corr,
     input  logic                          i_read_uncorr,
     input  logic                          i_log_upd_valid,
-    input  log_entry_t                    i_log_upd
+    input  log_entry_t                    i_log_upd,
+    input  ecc_event_t                    i_event_read
 );
 
   // Word addresses
@@ -123,6 +133,11 @@ module cla_csr
   localparam logic [WORD_W-1:0] A_MISS_CNT_HI = WORD_W'('h094 >> 2);
   localparam logic [WORD_W-1:0] A_SAVED_CPL0 = WORD_W'('h0A0 >> 2);
   localparam logic [WORD_W-1:0] A_SAVED_CPL3 = WORD_W'('h0AC >> 2);
+  localparam logic [WORD_W-1:0] A_SCRUB_CTRL = WORD_W'('h0B0 >> 2);
+  localparam logic [WORD_W-1:0] A_SCRUB_PASS = WORD_W'('h0B4 >> 2);
+  localparam logic [WORD_W-1:0] A_SCRUB_POS = WORD_W'('h0B8 >> 2);
+  localparam logic [WORD_W-1:0] A_ECC_T_FIRST = WORD_W'('h100 >> 2);
+  localparam logic [WORD_W-1:0] A_ECC_T_LAST = WORD_W'(('h104 + 8 * (NUM_TABLES - 1)) >> 2);
   localparam logic [WORD_W-1:0] A_PROFILE_FIRST = WORD_W'('h400 >> 2);
   localparam logic [WORD_W-1:0] A_PROFILE_LAST = WORD_W'('h4FC >> 2);
 
@@ -139,16 +154,21 @@ module cla_csr
   localparam logic [15:0] UPD_SHARE_RESET = 16'd32;
 
   // Interrupt bits
-  localparam int unsigned INTS = 6;
+  localparam int unsigned INTS = 7;
   localparam int unsigned INT_HALT = 0;
   localparam int unsigned INT_CPL = 1;
   localparam int unsigned INT_ECC_CORR = 2;
   localparam int unsigned INT_ECC_UNCORR = 3;
   localparam int unsigned INT_LOG_OVF = 4;
   localparam int unsigned INT_CLEAR_DONE = 5;
+  localparam int unsigned INT_LOG = 6;
 
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+  // Corrected entries keep the upper half of the log free for the rest
+  localparam int unsigned LOG_CORR_LIMIT = 8;
+  localparam int unsigned TABLE_SEL_W = $clog2(NUM_TABLES);
+  localparam int unsigned EVENT_SOURCES = 3;
   localparam int unsigned LOG_W = $bits(log_entry_t);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -167,8 +187,13 @@ module cla_csr
   localparam profile_t PROFILE_RESET = identity_profile();
 
   function automatic logic mapped(input logic [WORD_W-1:0] word);
-    return word <= A_MISS_CNT_HI || (word >= A_SAVED_CPL0 && word <= A_SAVED_CPL3) ||
+    return word <= A_MISS_CNT_HI || (word >= A_SAVED_CPL0 && word <= A_SCRUB_POS) ||
+        (word >= A_ECC_T_FIRST && word <= A_ECC_T_LAST) ||
         (word >= A_PROFILE_FIRST && word <= A_PROFILE_LAST);
+  endfunction
+
+  function automatic logic [TABLE_SEL_W-1:0] table_of(input logic [WORD_W-1:0] word);
+    return TABLE_SEL_W'((word - A_ECC_T_FIRST) >> 1);
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -226,6 +251,8 @@ module cla_csr
   logic       [             1:0] ecc_inject_r;
   logic                          clear_done_r;
   profile_t   [NUM_PROFILES-1:0] profile_r;
+  logic                          scrub_enable_r;
+  logic       [            15:0] scrub_interval_r;
 
   // Counters
   logic       [            31:0] corr_count_r;
@@ -240,11 +267,20 @@ module cla_csr
   logic       [             1:0] uncorr_events;
   logic       [             1:0] corr_events_r;
   logic       [             1:0] uncorr_events_r;
+  logic       [            31:0] scrub_pass_r;
+  ecc_event_t                    table_events       [EVENT_SOURCES];
+  logic                          scrub_corr_r;
+  logic                          scrub_uncorr_r;
+  logic       [            31:0] table_corr_r       [   NUM_TABLES];
+  logic       [            31:0] table_uncorr_r     [   NUM_TABLES];
 
   // Error log
   logic                          log_overflow_r;
-  logic                          log_held_r;
-  log_entry_t                    log_held_entry_r;
+  logic                          res_held_r;
+  log_entry_t                    res_held_entry_r;
+  logic                          scrub_held_r;
+  log_entry_t                    scrub_held_entry_r;
+  logic                          log_offer;
   logic                          log_push;
   log_entry_t                    log_push_entry;
   logic                          log_ready;
@@ -369,9 +405,18 @@ module cla_csr
       A_HIT_CNT_HI:     read_data = hit_hi_r;
       A_MISS_CNT_LO:    read_data = miss_count_r[31:0];
       A_MISS_CNT_HI:    read_data = miss_hi_r;
+      A_SCRUB_CTRL:     read_data = {scrub_interval_r, 15'd0, scrub_enable_r};
+      A_SCRUB_PASS:     read_data = scrub_pass_r;
+      A_SCRUB_POS:      read_data = i_scrub_position;
       default: begin
         if (read_word_r >= A_SAVED_CPL0 && read_word_r <= A_SAVED_CPL3) begin
           read_data = i_saved_cpl[32*read_word_r[1:0]+:32];
+        end else if (read_word_r >= A_ECC_T_FIRST && read_word_r <= A_ECC_T_LAST) begin
+          for (int k = 0; k < NUM_TABLES; k++) begin
+            if (table_of(read_word_r) == TABLE_SEL_W'(k)) begin
+              read_data = read_word_r[0] ? table_uncorr_r[k] : table_corr_r[k];
+            end
+          end
         end else if (read_word_r >= A_PROFILE_FIRST && read_word_r <= A_PROFILE_LAST) begin
           read_data = {
             8'd0,
@@ -399,14 +444,33 @@ module cla_csr
     end
   end
 
+  // Per-table events of lookups, readbacks and scrubs, counted one cycle late
+  // like the others. Each table decodes its adds before the register.
+  assign table_events[0] = i_event_lookup;
+  assign table_events[1] = i_event_read;
+  assign table_events[2] = i_event_scrub;
+
+  // Scrubs raise the ECC interrupts too, though only lookups and reads count
+  // in ECC_CORR_CNT and ECC_UNCORR_CNT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_corr_r   <= 1'b0;
+      scrub_uncorr_r <= 1'b0;
+    end else begin
+      scrub_corr_r   <= i_event_scrub.valid && !i_event_scrub.uncorrectable;
+      scrub_uncorr_r <= i_event_scrub.valid && i_event_scrub.uncorrectable;
+    end
+  end
+
   always_comb begin
     int_set                 = '0;
     int_set[INT_HALT]       = i_halt;
     int_set[INT_CPL]        = i_cpl_prod_inc;
-    int_set[INT_ECC_CORR]   = corr_events_r != '0;
-    int_set[INT_ECC_UNCORR] = uncorr_events_r != '0;
+    int_set[INT_ECC_CORR]   = corr_events_r != '0 || scrub_corr_r;
+    int_set[INT_ECC_UNCORR] = uncorr_events_r != '0 || scrub_uncorr_r;
     int_set[INT_LOG_OVF]    = log_drop;
     int_set[INT_CLEAR_DONE] = i_clear_done && !clear_done_r;
+    int_set[INT_LOG]        = log_push && log_ready;
   end
 
   // Host writes and engine updates
@@ -431,6 +495,8 @@ module cla_csr
       ecc_inject_r     <= '0;
       clear_done_r     <= 1'b0;
       profile_r        <= {NUM_PROFILES{PROFILE_RESET}};
+      scrub_enable_r   <= 1'b0;
+      scrub_interval_r <= '0;
     end else begin
       resume_r     <= write_reg && write_word_r == A_CTRL && write_strobe_r[0] && write_data_r[1];
       clear_done_r <= clear_done_r || i_clear_done;
@@ -485,6 +551,11 @@ module cla_csr
                 ACTION_IDX_W'(merge(32'(fail_counter_r), write_data_r, write_strobe_r));
           end
           // The value 3 is not a defined injection and is stored as 0
+          A_SCRUB_CTRL: begin
+            if (write_strobe_r[0]) scrub_enable_r <= write_data_r[0];
+            if (write_strobe_r[2]) scrub_interval_r[7:0] <= write_data_r[23:16];
+            if (write_strobe_r[3]) scrub_interval_r[15:8] <= write_data_r[31:24];
+          end
           A_ECC_INJECT: begin
             if (write_strobe_r[0])
               ecc_inject_r <= write_data_r[1:0] == 2'd3 ? 2'd0 : write_data_r[1:0];
@@ -505,10 +576,22 @@ module cla_csr
   end
 
   // Counters, cleared by any write; events of the clearing cycle still count
+  //
+  // Bits 2 and up only step when the low add carries, so they need the AND
+  // of the count bits below them. We build those ANDs as a tree, because
+  // synthesis made the carry a ripple chain that missed the clock by 230 ps.
   function automatic logic [31:0] saturate_add(input logic [31:0] count, input logic [1:0] events);
-    logic [32:0] sum;
-    sum = 33'(count) + 33'(events);
-    return sum[32] ? '1 : sum[31:0];
+    logic [ 2:0] low;
+    logic [31:0] ones;
+    logic [31:0] sum;
+    low = 3'(count[1:0]) + 3'(events);
+    ones = {count[31:2], 2'b11};
+    for (int span = 1; span < 32; span *= 2) begin
+      for (int i = 31; i >= span; i--) ones[i] = ones[i] && ones[i-span];
+    end
+    sum[1:0] = low[1:0];
+    for (int i = 2; i < 32; i++) sum[i] = count[i] ^ (low[2] && ones[i-1]);
+    return low[2] && ones[31] ? '1 : sum;
   endfunction
 
   // A 64-bit count steps in two halves, so neither carry chain is longer
@@ -524,12 +607,14 @@ module cla_csr
   logic clear_lookup;
   logic clear_hit;
   logic clear_miss;
+  logic clear_pass;
 
   assign clear_corr   = write_reg && write_word_r == A_ECC_CORR_CNT;
   assign clear_uncorr = write_reg && write_word_r == A_ECC_UNCORR_CNT;
   assign clear_lookup = write_reg && write_word_r inside {A_LOOKUP_CNT_LO, A_LOOKUP_CNT_HI};
   assign clear_hit    = write_reg && write_word_r inside {A_HIT_CNT_LO, A_HIT_CNT_HI};
   assign clear_miss   = write_reg && write_word_r inside {A_MISS_CNT_LO, A_MISS_CNT_HI};
+  assign clear_pass   = write_reg && write_word_r == A_SCRUB_PASS;
 
   // The clear selects after the add, to keep the late select out of the carry chain
   always_ff @(posedge i_clk) begin
@@ -573,30 +658,135 @@ module cla_csr
     end
   end
 
-  // Error log: engine entries first, a lookup entry waits one cycle in a
-  // holding register when both arrive together
-  always_comb begin
-    log_push       = 1'b1;
-    log_push_entry = i_log_upd;
-    if (!i_log_upd_valid) begin
-      log_push_entry = log_held_r ? log_held_entry_r : i_log_res;
-      log_push       = log_held_r || i_log_res_valid;
-    end
-  end
+  // The pass pulse only selects the stepped count, to keep it out of the
+  // carry chain
+  logic [31:0] scrub_pass_up;
 
-  assign log_drop = (log_push && !log_ready) || (i_log_upd_valid && log_held_r && i_log_res_valid);
-  assign log_pop  = read_pending_r && read_log_r && log_valid;
+  assign scrub_pass_up = saturate_add(scrub_pass_r, 2'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      log_held_r     <= 1'b0;
+      scrub_pass_r <= '0;
+    end else begin
+      scrub_pass_r <= clear_pass ? 32'(i_scrub_pass) : i_scrub_pass ? scrub_pass_up : scrub_pass_r;
+    end
+  end
+
+  // Per-table counts: the three sources can report the same table in one cycle
+  for (genvar k = 0; k < NUM_TABLES; k++) begin : g_table_count
+    logic [1:0] corr_adds;
+    logic [1:0] uncorr_adds;
+    logic [1:0] corr_adds_r;
+    logic [1:0] uncorr_adds_r;
+    logic       clear_corr_k;
+    logic       clear_uncorr_k;
+
+    always_comb begin
+      corr_adds   = '0;
+      uncorr_adds = '0;
+      for (int e = 0; e < EVENT_SOURCES; e++) begin
+        if (table_events[e].valid && table_events[e].table_sel == table_e'(k)) begin
+          if (table_events[e].uncorrectable) uncorr_adds = uncorr_adds + 1'b1;
+          else corr_adds = corr_adds + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        corr_adds_r   <= '0;
+        uncorr_adds_r <= '0;
+      end else begin
+        corr_adds_r   <= corr_adds;
+        uncorr_adds_r <= uncorr_adds;
+      end
+    end
+
+    assign clear_corr_k   = write_reg && write_word_r == A_ECC_T_FIRST + WORD_W'(2 * k);
+    assign clear_uncorr_k = write_reg && write_word_r == A_ECC_T_FIRST + WORD_W'(2 * k + 1);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        table_corr_r[k]   <= '0;
+        table_uncorr_r[k] <= '0;
+      end else begin
+        table_corr_r[k] <= clear_corr_k ? 32'(corr_adds_r) : saturate_add(
+            table_corr_r[k], corr_adds_r
+        );
+        table_uncorr_r[k] <= clear_uncorr_k ? 32'(uncorr_adds_r) : saturate_add(
+            table_uncorr_r[k], uncorr_adds_r
+        );
+      end
+    end
+  end
+
+  // Error log arbitration. One entry enters per cycle, in the order engine,
+  // waiting lookup entry, new lookup entry, waiting scrub entry, new scrub
+  // entry. A lookup or scrub entry that loses waits in the holding register
+  // of its source; one that finds that register taken and not leaving is
+  // dropped.
+  typedef enum logic [2:0] {
+    FROM_NONE,
+    FROM_UPD,
+    FROM_RES_HELD,
+    FROM_RES,
+    FROM_SCRUB_HELD,
+    FROM_SCRUB
+  } log_source_e;
+
+  log_source_e log_from;
+  logic        corr_refused;
+  logic        res_lost;
+  logic        scrub_lost;
+  logic        res_hold;
+  logic        scrub_hold;
+
+  function automatic logic corrected_code(input log_code_e code);
+    return code inside {LOG_LOOKUP_CORR, LOG_READ_CORR, LOG_SCRUB_CORR};
+  endfunction
+
+  always_comb begin
+    log_from       = FROM_NONE;
+    log_push_entry = i_log_upd;
+    if (i_log_upd_valid) begin
+      log_from = FROM_UPD;
+    end else if (res_held_r) begin
+      log_from       = FROM_RES_HELD;
+      log_push_entry = res_held_entry_r;
+    end else if (i_log_res_valid) begin
+      log_from       = FROM_RES;
+      log_push_entry = i_log_res;
+    end else if (scrub_held_r) begin
+      log_from       = FROM_SCRUB_HELD;
+      log_push_entry = scrub_held_entry_r;
+    end else if (i_log_scrub_valid) begin
+      log_from       = FROM_SCRUB;
+      log_push_entry = i_log_scrub;
+    end
+  end
+
+  // A corrected entry takes its turn and is dropped while the log holds 8 or more
+  assign log_offer = log_from != FROM_NONE;
+  assign corr_refused = log_offer && corrected_code(
+      log_push_entry.code
+  ) && 32'(log_count) >= LOG_CORR_LIMIT;
+  assign log_push = log_offer && !corr_refused;
+  assign res_lost = i_log_res_valid && res_held_r && log_from != FROM_RES_HELD;
+  assign scrub_lost = i_log_scrub_valid && scrub_held_r && log_from != FROM_SCRUB_HELD;
+  assign res_hold = i_log_res_valid && log_from != FROM_RES && !res_lost;
+  assign scrub_hold = i_log_scrub_valid && log_from != FROM_SCRUB && !scrub_lost;
+
+  assign log_drop = (log_push && !log_ready) || corr_refused || res_lost || scrub_lost;
+  assign log_pop = read_pending_r && read_log_r && log_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_held_r     <= 1'b0;
+      scrub_held_r   <= 1'b0;
       log_overflow_r <= 1'b0;
     end else begin
-      if (i_log_upd_valid) begin
-        log_held_r <= log_held_r || i_log_res_valid;
-      end else begin
-        log_held_r <= log_held_r && i_log_res_valid;
-      end
+      res_held_r   <= (res_held_r && log_from != FROM_RES_HELD) || res_hold;
+      scrub_held_r <= (scrub_held_r && log_from != FROM_SCRUB_HELD) || scrub_hold;
       if (write_reg && write_word_r == A_ERR_LOG_STATUS && write_strobe_r[3] && write_data_r[31]) begin
         log_overflow_r <= log_drop;
       end else if (log_drop) begin
@@ -606,9 +796,8 @@ module cla_csr
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_log_res_valid && (i_log_upd_valid ? !log_held_r : log_held_r)) begin
-      log_held_entry_r <= i_log_res;
-    end
+    if (res_hold) res_held_entry_r <= i_log_res;
+    if (scrub_hold) scrub_held_entry_r <= i_log_scrub;
   end
 
   cla_fifo #(
@@ -644,6 +833,8 @@ module cla_csr
   assign o_cpl_prod       = cpl_prod_r;
   assign o_cpl_cons       = cpl_cons_r;
   assign o_ecc_inject     = ecc_inject_r;
+  assign o_scrub_enable   = scrub_enable_r;
+  assign o_scrub_interval = scrub_interval_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -670,6 +861,18 @@ module cla_csr
 
   a_log_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_count) <= LOG_DEPTH);
+
+  a_log_corr_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_push && corrected_code(
+      log_push_entry.code
+  ) |-> 32'(log_count) < LOG_CORR_LIMIT);
+
+  // A waiting entry leaves before any newer one of its source
+  a_log_res_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_held_r |-> log_from != FROM_RES);
+
+  a_log_scrub_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_held_r |-> log_from != FROM_SCRUB);
 
   a_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

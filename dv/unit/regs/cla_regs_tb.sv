@@ -1,12 +1,13 @@
-// Keeps include/cla_regs.h in step with the RTL package and cla_csr
-//
-// The header's values come in through DPI-C (regs_check.c). Package types
-// give the descriptor, completion and log layouts; register reads and writes
-// through the header's offsets give the map. Build values are computed here
-// from the formulas of the specification.
+// Keeps include/cla_regs.h in step with the RTL package and cla_csr, and
+// checks the error log arbitration and the per-table counts
 `timescale 1ns / 1ps
 
-module cla_regs_tb;
+module cla_regs_tb #(
+    parameter int unsigned NUM_TREES     = 4,
+    parameter int unsigned NODE_STAGES   = 12,
+    parameter int unsigned BUCKET_STAGES = 8,
+    parameter int unsigned OVF_ENTRIES   = 256
+);
   import cla_pkg::*;
   import cla_layout_pkg::*;
 
@@ -29,10 +30,6 @@ module cla_regs_tb;
     input int size
   );
 
-  localparam int unsigned NUM_TREES = 4;
-  localparam int unsigned NODE_STAGES = 12;
-  localparam int unsigned BUCKET_STAGES = 8;
-  localparam int unsigned OVF_ENTRIES = 256;
   localparam int unsigned PROFILE_CODE = LAYOUT_NAME == "min" ? 0 : LAYOUT_NAME == "ipv4" ? 1 : 2;
 
   logic clk;
@@ -60,6 +57,15 @@ module cla_regs_tb;
   logic [ACTION_IDX_W-1:0] default_action, fail_counter;
   logic [ACTION_W-1:0] fail_action;
 
+  // Log and event sources
+  logic log_upd_valid, log_res_valid, log_scrub_valid;
+  log_entry_t log_upd, log_res, log_scrub;
+  ecc_event_t event_lookup, event_read, event_scrub;
+  logic scrub_enable;
+  logic [15:0] scrub_interval;
+  logic scrub_pass;
+  logic [31:0] scrub_position;
+
   cla_csr #(
       .NUM_TREES    (NUM_TREES),
       .NODE_STAGES  (NODE_STAGES),
@@ -67,65 +73,74 @@ module cla_regs_tb;
       .OVF_ENTRIES  (OVF_ENTRIES),
       .PROFILE_CODE (PROFILE_CODE)
   ) dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_csr_awvalid   (awvalid),
-      .o_csr_awready   (awready),
-      .i_csr_awaddr    (awaddr),
-      .i_csr_wvalid    (wvalid),
-      .o_csr_wready    (wready),
-      .i_csr_wdata     (wdata),
-      .i_csr_wstrb     (wstrb),
-      .o_csr_bvalid    (bvalid),
-      .i_csr_bready    (bready),
-      .o_csr_bresp     (bresp),
-      .i_csr_arvalid   (arvalid),
-      .o_csr_arready   (arready),
-      .i_csr_araddr    (araddr),
-      .o_csr_rvalid    (rvalid),
-      .i_csr_rready    (rready),
-      .o_csr_rdata     (rdata),
-      .o_csr_rresp     (rresp),
-      .o_irq           (irq),
-      .o_profile       (profile),
-      .o_default_action(default_action),
-      .o_fail_action   (fail_action),
-      .o_fail_counter  (fail_counter),
-      .o_upd_share     (upd_share),
-      .i_clear_done    (1'b0),
-      .i_gen           (1'b0),
-      .i_live0         (16'h0),
-      .i_live1         (16'h0),
-      .i_stat_lookup   (1'b0),
-      .i_stat_hit      (1'b0),
-      .i_stat_miss     (1'b0),
-      .i_stat_corr     (1'b0),
-      .i_stat_uncorr   (1'b0),
-      .i_log_res_valid (1'b0),
-      .i_log_res       ('0),
-      .o_ring_en       (ring_en),
-      .o_resume        (resume),
-      .o_cmd_base      (cmd_base),
-      .o_cmd_size      (cmd_size),
-      .o_cmd_prod      (cmd_prod),
-      .o_cmd_cons      (cmd_cons),
-      .o_cpl_base      (cpl_base),
-      .o_cpl_size      (cpl_size),
-      .o_cpl_prod      (cpl_prod),
-      .o_cpl_cons      (cpl_cons),
-      .o_ecc_inject    (ecc_inject),
-      .i_inject_clear  (1'b0),
-      .i_cmd_cons_inc  (1'b0),
-      .i_cpl_prod_inc  (1'b0),
-      .i_halt          (1'b0),
-      .i_halted        (1'b0),
-      .i_halt_code     (8'h0),
-      .i_busy          (1'b0),
-      .i_saved_cpl     ('0),
-      .i_read_corr     (1'b0),
-      .i_read_uncorr   (1'b0),
-      .i_log_upd_valid (1'b0),
-      .i_log_upd       ('0)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_csr_awvalid    (awvalid),
+      .o_csr_awready    (awready),
+      .i_csr_awaddr     (awaddr),
+      .i_csr_wvalid     (wvalid),
+      .o_csr_wready     (wready),
+      .i_csr_wdata      (wdata),
+      .i_csr_wstrb      (wstrb),
+      .o_csr_bvalid     (bvalid),
+      .i_csr_bready     (bready),
+      .o_csr_bresp      (bresp),
+      .i_csr_arvalid    (arvalid),
+      .o_csr_arready    (arready),
+      .i_csr_araddr     (araddr),
+      .o_csr_rvalid     (rvalid),
+      .i_csr_rready     (rready),
+      .o_csr_rdata      (rdata),
+      .o_csr_rresp      (rresp),
+      .o_irq            (irq),
+      .o_profile        (profile),
+      .o_default_action (default_action),
+      .o_fail_action    (fail_action),
+      .o_fail_counter   (fail_counter),
+      .o_upd_share      (upd_share),
+      .i_clear_done     (1'b0),
+      .i_gen            (1'b0),
+      .i_live0          (16'h0),
+      .i_live1          (16'h0),
+      .i_stat_lookup    (1'b0),
+      .i_stat_hit       (1'b0),
+      .i_stat_miss      (1'b0),
+      .i_stat_corr      (1'b0),
+      .i_stat_uncorr    (1'b0),
+      .i_log_res_valid  (log_res_valid),
+      .i_log_res        (log_res),
+      .i_event_lookup   (event_lookup),
+      .o_scrub_enable   (scrub_enable),
+      .o_scrub_interval (scrub_interval),
+      .i_scrub_pass     (scrub_pass),
+      .i_scrub_position (scrub_position),
+      .i_log_scrub_valid(log_scrub_valid),
+      .i_log_scrub      (log_scrub),
+      .i_event_scrub    (event_scrub),
+      .o_ring_en        (ring_en),
+      .o_resume         (resume),
+      .o_cmd_base       (cmd_base),
+      .o_cmd_size       (cmd_size),
+      .o_cmd_prod       (cmd_prod),
+      .o_cmd_cons       (cmd_cons),
+      .o_cpl_base       (cpl_base),
+      .o_cpl_size       (cpl_size),
+      .o_cpl_prod       (cpl_prod),
+      .o_cpl_cons       (cpl_cons),
+      .o_ecc_inject     (ecc_inject),
+      .i_inject_clear   (1'b0),
+      .i_cmd_cons_inc   (1'b0),
+      .i_cpl_prod_inc   (1'b0),
+      .i_halt           (1'b0),
+      .i_halted         (1'b0),
+      .i_halt_code      (8'h0),
+      .i_busy           (1'b0),
+      .i_saved_cpl      ('0),
+      .i_read_corr      (1'b0),
+      .i_read_uncorr    (1'b0),
+      .i_log_upd_valid  (log_upd_valid),
+      .i_log_upd        (log_upd),
+      .i_event_read     (event_read)
   );
 
   // Registers whose reset value is zero
@@ -162,7 +177,14 @@ module cla_regs_tb;
       "CLA_HIT_CNT_LO",
       "CLA_HIT_CNT_HI",
       "CLA_MISS_CNT_LO",
-      "CLA_MISS_CNT_HI"
+      "CLA_MISS_CNT_HI",
+      "CLA_SCRUB_CTRL",
+      "CLA_SCRUB_PASS",
+      "CLA_SCRUB_POS",
+      "CLA_ECC_CORR_T0",
+      "CLA_ECC_UNCORR_T0",
+      "CLA_ECC_CORR_T8",
+      "CLA_ECC_UNCORR_T8"
   };
 
   task automatic check(input bit ok, input string what);
@@ -262,7 +284,7 @@ module cla_regs_tb;
 
   // Build values from the specification's formulas
   function automatic int unsigned spec_latency();
-    return 3 * NODE_STAGES + BUCKET_STAGES + 16;
+    return 3 * NODE_STAGES + BUCKET_STAGES + 20;
   endfunction
 
   function automatic int unsigned spec_fifo_depth();
@@ -310,7 +332,15 @@ module cla_regs_tb;
     expect_header("CLA_LOG_LOOKUP_ECC", LOG_LOOKUP_ECC);
     expect_header("CLA_LOG_LOOKUP_BAD", LOG_LOOKUP_BAD);
     expect_header("CLA_LOG_ACTION_ECC", LOG_ACTION_ECC);
+    expect_header("CLA_LOG_LOOKUP_CORR", LOG_LOOKUP_CORR);
+    expect_header("CLA_LOG_COUNTER_ECC", LOG_COUNTER_ECC);
     expect_header("CLA_LOG_READ_ECC", LOG_READ_ECC);
+    expect_header("CLA_LOG_READ_CORR", LOG_READ_CORR);
+    expect_header("CLA_LOG_SCRUB_CORR", LOG_SCRUB_CORR);
+    expect_header("CLA_LOG_SCRUB_ECC", LOG_SCRUB_ECC);
+    expect_header("CLA_NUM_TABLES", NUM_TABLES);
+    expect_header("CLA_CTR_COPY_A", CTR_COPY_A);
+    expect_header("CLA_CTR_COPY_B", CTR_COPY_B);
     expect_header("CLA_NODES_PER_TREE", NODES_PER_TREE);
     expect_header("CLA_LEAVES_PER_TREE", LEAVES_PER_TREE);
     expect_header("CLA_RULE_SLOTS", RULE_SLOTS);
@@ -416,6 +446,12 @@ module cla_regs_tb;
     entry = '0;
     entry.desc_index = '1;
     expect_field("CLA_LOG_DESC_INDEX", 128'(entry));
+    entry = '0;
+    entry.gen = '1;
+    expect_field("CLA_LOG_GEN", 128'(entry));
+    entry = '0;
+    entry.syndrome = '1;
+    expect_field("CLA_LOG_SYNDROME", 128'(entry));
   endtask
 
   task automatic check_registers();
@@ -470,6 +506,14 @@ module cla_regs_tb;
     check(header("CLA_PROFILE_7_7") == header("CLA_PROFILE_0_0") + 7 * 32 + 7 * 4,
           "profile stride");
     check(header("CLA_SAVED_CPL3") == header("CLA_SAVED_CPL0") + 12, "saved completion stride");
+    expect_header("CLA_SCRUB_CTRL", 'h0B0);
+    expect_header("CLA_SCRUB_PASS", 'h0B4);
+    expect_header("CLA_SCRUB_POS", 'h0B8);
+    expect_header("CLA_ECC_CORR_T0", 'h100);
+    expect_header("CLA_ECC_UNCORR_T0", 'h104);
+    expect_header("CLA_ECC_CORR_T8", 'h140);
+    expect_header("CLA_ECC_UNCORR_T8", 'h144);
+    expect_header("CLA_ERR_LOG_CORR_LIMIT", 8);
     expect_read("CLA_SAVED_CPL0", 32'h0);
     expect_read("CLA_SAVED_CPL3", 32'h0);
 
@@ -503,7 +547,8 @@ module cla_regs_tb;
     write_reg("CLA_CTRL", 32'(header("CLA_CTRL_RING_EN")));
     check(ring_en, "CTRL.RING_EN bit");
     write_reg("CLA_INT_ENABLE", 32'(header("CLA_INT_ALL")));
-    expect_read("CLA_INT_ENABLE", 32'h3F);
+    expect_read("CLA_INT_ENABLE", 32'h7F);
+    check(header("CLA_INT_LOG") == 32'h40, "INT_STATUS.LOG is bit 6");
     write_reg("CLA_PROFILE_7_7", 32'((45 << header("CLA_PROFILE_WIDTH_SHIFT")) | 301));
     check(profile[7][7].offset == 301 && profile[7][7].width == 45, "profile field positions");
 
@@ -512,26 +557,394 @@ module cla_regs_tb;
     check(resp == 2'b10, "0x098 should answer SLVERR");
     csr_read(12'h3FC, data, resp);
     check(resp == 2'b10, "0x3FC should answer SLVERR");
+    csr_read(12'h0BC, data, resp);
+    check(resp == 2'b10, "0x0BC should answer SLVERR");
+    csr_read(12'h148, data, resp);
+    check(resp == 2'b10, "0x148 should answer SLVERR");
+    csr_read(12'h0FC, data, resp);
+    check(resp == 2'b10, "0x0FC should answer SLVERR");
   endtask
 
 
+  // ---------------------------------------------------------------------------
+  // Error log and per-table counts against a model of the arbitration rules
+  // ---------------------------------------------------------------------------
+  log_entry_t model_log[$];
+  bit model_on;
+  bit model_res_held;
+  bit model_scrub_held;
+  log_entry_t model_res_entry;
+  log_entry_t model_scrub_entry;
+  bit model_overflow;
+  int unsigned model_pushes;
+  int unsigned model_corr[NUM_TABLES];
+  int unsigned model_uncorr[NUM_TABLES];
+  ecc_event_t events[3];
+
+  assign events[0] = event_lookup;
+  assign events[1] = event_read;
+  assign events[2] = event_scrub;
+
+  function automatic bit corrected_code(input log_code_e code);
+    return code inside {LOG_LOOKUP_CORR, LOG_READ_CORR, LOG_SCRUB_CORR};
+  endfunction
+
+  // One entry enters per cycle: engine, waiting lookup, new lookup, waiting
+  // scrub, new scrub. A corrected entry needs fewer than 8 entries held.
+  task automatic model_cycle();
+    log_entry_t winner;
+    int source;
+    int unsigned held;
+    held   = model_log.size();
+    source = 0;
+    winner = '0;
+    if (log_upd_valid) begin
+      source = 1;
+      winner = log_upd;
+    end else if (model_res_held) begin
+      source = 2;
+      winner = model_res_entry;
+    end else if (log_res_valid) begin
+      source = 3;
+      winner = log_res;
+    end else if (model_scrub_held) begin
+      source = 4;
+      winner = model_scrub_entry;
+    end else if (log_scrub_valid) begin
+      source = 5;
+      winner = log_scrub;
+    end
+    if (source != 0) begin
+      if ((corrected_code(winner.code) && held >= 8) || held >= 16) begin
+        model_overflow = 1'b1;
+      end else begin
+        model_log.push_back(winner);
+        model_pushes++;
+      end
+    end
+    if (source == 2) model_res_held = 1'b0;
+    if (log_res_valid && source != 3) begin
+      if (model_res_held) begin
+        model_overflow = 1'b1;
+      end else begin
+        model_res_held  = 1'b1;
+        model_res_entry = log_res;
+      end
+    end
+    if (source == 4) model_scrub_held = 1'b0;
+    if (log_scrub_valid && source != 5) begin
+      if (model_scrub_held) begin
+        model_overflow = 1'b1;
+      end else begin
+        model_scrub_held  = 1'b1;
+        model_scrub_entry = log_scrub;
+      end
+    end
+    for (int e = 0; e < 3; e++) begin
+      if (events[e].valid && 32'(events[e].table_sel) < NUM_TABLES) begin
+        if (events[e].uncorrectable) model_uncorr[events[e].table_sel]++;
+        else model_corr[events[e].table_sel]++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && model_on) model_cycle();
+  end
+
+  function automatic log_entry_t random_entry(input int kind);
+    log_entry_t  entry;
+    int unsigned pick;
+    entry = {$urandom, $urandom};
+    entry.reserved_lo = '0;
+    case (kind)
+      0: begin
+        pick = $urandom_range(0, 4);
+        entry.code = pick == 0 ? LOG_DESC_OPCODE : pick == 1 ? LOG_DESC_RANGE :
+            pick == 2 ? LOG_FETCH_AXI : pick == 3 ? LOG_READ_ECC : LOG_READ_CORR;
+      end
+      1: begin
+        pick = $urandom_range(0, 4);
+        entry.code = pick == 0 ? LOG_LOOKUP_ECC : pick == 1 ? LOG_LOOKUP_BAD :
+            pick == 2 ? LOG_ACTION_ECC : pick == 3 ? LOG_LOOKUP_CORR : LOG_COUNTER_ECC;
+      end
+      default: entry.code = $urandom_range(0, 1) == 0 ? LOG_SCRUB_CORR : LOG_SCRUB_ECC;
+    endcase
+    return entry;
+  endfunction
+
+  function automatic ecc_event_t random_event(input int unsigned percent);
+    ecc_event_t event_word;
+    event_word.valid = $urandom_range(1, 100) <= percent;
+    event_word.uncorrectable = 1'($urandom_range(0, 1));
+    event_word.table_sel = table_e'($urandom_range(0, NUM_TABLES - 1));
+    return event_word;
+  endfunction
+
+  task automatic quiet_sources();
+    log_upd_valid   = 1'b0;
+    log_res_valid   = 1'b0;
+    log_scrub_valid = 1'b0;
+    event_lookup    = '0;
+    event_read      = '0;
+    event_scrub     = '0;
+  endtask
+
+  // Drive one cycle of sources from the negative edge
+  task automatic offer(input bit upd, input bit res, input bit scrub, input log_code_e res_code,
+                       input log_code_e scrub_code);
+    @(negedge clk);
+    quiet_sources();
+    log_upd_valid   = upd;
+    log_upd         = random_entry(0);
+    log_res_valid   = res;
+    log_res         = random_entry(1);
+    log_res.code    = res_code;
+    log_scrub_valid = scrub;
+    log_scrub       = random_entry(2);
+    log_scrub.code  = scrub_code;
+  endtask
+
+  // Let the last offered cycle and n more reach the model
+  task automatic settle(input int unsigned cycles);
+    @(posedge clk);
+    @(negedge clk);
+    quiet_sources();
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Read the whole log back and compare it, entry by entry, with the model
+  task automatic drain_log(input string what);
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [ 1:0] resp;
+    @(negedge clk);
+    quiet_sources();
+    repeat (3) @(posedge clk);
+    model_on = 1'b0;
+    csr_read(12'(header("CLA_ERR_LOG_STATUS")), status, resp);
+    check(status[4:0] == 5'(model_log.size()), $sformatf(
+          "%s: log holds %0d entries, expected %0d", what, status[4:0], model_log.size()));
+    check(status[31] == model_overflow, $sformatf(
+          "%s: OVERFLOW %0b, expected %0b", what, status[31], model_overflow));
+    while (model_log.size() != 0) begin
+      log_entry_t expected;
+      expected = model_log.pop_front();
+      csr_read(12'(header("CLA_ERR_LOG_LO")), low, resp);
+      csr_read(12'(header("CLA_ERR_LOG_HI")), high, resp);
+      check({high, low} == 64'(expected), $sformatf(
+            "%s: log entry %h, expected %h", what, {high, low}, 64'(expected)));
+    end
+    csr_read(12'(header("CLA_ERR_LOG_STATUS")), status, resp);
+    check(status[4:0] == 0, $sformatf("%s: %0d entries left after the drain", what, status[4:0]));
+    write_reg("CLA_ERR_LOG_STATUS", 32'(header("CLA_ERR_LOG_OVERFLOW")));
+    model_overflow = 1'b0;
+    model_on = 1'b1;
+  endtask
+
+  // Directed cases of the log order, the holding registers and the limit
+  task automatic check_log_order();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    model_on = 1'b1;
+    write_reg("CLA_INT_STATUS", 32'(header("CLA_INT_ALL")));
+
+    // Three sources in one cycle come out engine, lookup, scrub
+    offer(1, 1, 1, LOG_LOOKUP_ECC, LOG_SCRUB_ECC);
+    check_three_in_order();
+    drain_log("three sources together");
+    csr_read(12'(header("CLA_INT_STATUS")), data, resp);
+    check((data & 32'(header("CLA_INT_LOG"))) != 0, "INT_STATUS.LOG not set by a new entry");
+    write_reg("CLA_INT_STATUS", 32'(header("CLA_INT_LOG")));
+    csr_read(12'(header("CLA_INT_STATUS")), data, resp);
+    check((data & 32'(header("CLA_INT_LOG"))) == 0, "INT_STATUS.LOG did not clear on a write of 1");
+
+    // A second entry of a source whose holding register is taken is dropped
+    offer(1, 1, 1, LOG_LOOKUP_ECC, LOG_SCRUB_ECC);
+    offer(1, 1, 1, LOG_LOOKUP_BAD, LOG_SCRUB_CORR);
+    settle(2);
+    check(model_overflow && model_log.size() == 4, "holding-register case: model disagrees");
+    drain_log("holding registers taken");
+
+    // Lookup entries on every cycle keep the scrub entry waiting, not lost
+    offer(0, 1, 1, LOG_LOOKUP_ECC, LOG_SCRUB_ECC);
+    for (int i = 0; i < 4; i++) offer(0, 1, 0, LOG_LOOKUP_BAD, LOG_SCRUB_ECC);
+    drain_log("scrub entry behind lookups");
+
+    // Corrected entries stop at 8 held, the others go on to 16
+    for (int i = 0; i < 7; i++) offer(0, 0, 1, LOG_LOOKUP_ECC, LOG_SCRUB_ECC);
+    for (int i = 0; i < 3; i++) offer(0, 1, 0, LOG_LOOKUP_CORR, LOG_SCRUB_ECC);
+    offer(0, 0, 1, LOG_LOOKUP_ECC, LOG_SCRUB_CORR);
+    for (int i = 0; i < 10; i++) begin
+      offer(1, 0, 0, LOG_LOOKUP_ECC, LOG_SCRUB_ECC);
+      log_upd.code = LOG_DESC_RANGE;
+    end
+    settle(1);
+    check(model_log.size() == 16, $sformatf(
+          "limit case: model holds %0d entries, expected 16", model_log.size()));
+    drain_log("corrected limit and full log");
+    check(model_pushes > 20, "directed log cases pushed too few entries");
+  endtask
+
+  // The model's view of the first case, written out by hand
+  task automatic check_three_in_order();
+    log_entry_t upd;
+    log_entry_t res;
+    log_entry_t scrub;
+    upd   = log_upd;
+    res   = log_res;
+    scrub = log_scrub;
+    settle(2);
+    check(
+        model_log.size() == 3 && model_log[0] == upd && model_log[1] == res &&
+          model_log[2] == scrub,
+        "model order of three sources");
+  endtask
+
+  task automatic check_log_random(input int unsigned rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int unsigned percent;
+      int unsigned cycles;
+      percent = $urandom_range(5, 60);
+      cycles  = $urandom_range(5, 40);
+      for (int c = 0; c < cycles; c++) begin
+        log_entry_t res_entry;
+        log_entry_t scrub_entry;
+        res_entry   = random_entry(1);
+        scrub_entry = random_entry(2);
+        offer($urandom_range(1, 100) <= percent / 3, $urandom_range(1, 100) <= percent,
+              $urandom_range(1, 100) <= percent, res_entry.code, scrub_entry.code);
+        event_lookup = random_event(percent);
+        event_read   = random_event(percent);
+        event_scrub  = random_event(percent);
+        // Now and then all three report one table
+        if ($urandom_range(0, 3) == 0) begin
+          event_read.table_sel  = event_lookup.table_sel;
+          event_scrub.table_sel = event_lookup.table_sel;
+          event_lookup.valid    = 1'b1;
+          event_read.valid      = 1'b1;
+          event_scrub.valid     = 1'b1;
+        end
+      end
+      drain_log($sformatf("random round %0d", r));
+    end
+  endtask
+
+  task automatic check_table_counts();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    model_on = 1'b0;
+    for (int k = 0; k < NUM_TABLES; k++) begin
+      csr_read(12'('h100 + 8 * k), data, resp);
+      check(resp == 0 && data == model_corr[k], $sformatf(
+            "ECC_CORR_T[%0d] reads %0d, expected %0d", k, data, model_corr[k]));
+      csr_read(12'('h104 + 8 * k), data, resp);
+      check(resp == 0 && data == model_uncorr[k], $sformatf(
+            "ECC_UNCORR_T[%0d] reads %0d, expected %0d", k, data, model_uncorr[k]));
+    end
+    check(model_corr[0] + model_uncorr[8] > 0, "random rounds raised no events");
+
+    // Three events on one table in one cycle count three
+    write_reg("CLA_ECC_CORR_T8", 32'h0);
+    write_reg("CLA_ECC_UNCORR_T8", 32'h0);
+    write_reg("CLA_ECC_CORR_CNT", 32'h0);
+    @(negedge clk);
+    event_lookup = '{valid: 1'b1, uncorrectable: 1'b0, table_sel: TBL_COUNTER};
+    event_read   = '{valid: 1'b1, uncorrectable: 1'b0, table_sel: TBL_COUNTER};
+    event_scrub  = '{valid: 1'b1, uncorrectable: 1'b0, table_sel: TBL_COUNTER};
+    @(negedge clk);
+    event_scrub.uncorrectable = 1'b1;
+    @(negedge clk);
+    quiet_sources();
+    repeat (3) @(posedge clk);
+    expect_read("CLA_ECC_CORR_T8", 32'd5);
+    expect_read("CLA_ECC_UNCORR_T8", 32'd1);
+    expect_read("CLA_ECC_CORR_T7", 32'(model_corr[7]));
+
+    // The events do not reach ECC_CORR_CNT, which counts the stat inputs
+    expect_read("CLA_ECC_CORR_CNT", 32'd0);
+  endtask
+
+  task automatic check_scrub_registers();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [ 1:0] wresp;
+
+    // SCRUB_CTRL fields and byte strobes
+    write_reg("CLA_SCRUB_CTRL", 32'(header("CLA_SCRUB_CTRL_ENABLE")) | 32'((16'hBEEF & header(
+              "CLA_SCRUB_CTRL_INTERVAL_MASK")) << header("CLA_SCRUB_CTRL_INTERVAL_SHIFT")));
+    @(posedge clk);
+    check(scrub_enable && scrub_interval == 16'hBEEF, $sformatf(
+          "SCRUB_CTRL drives enable %0b interval %h", scrub_enable, scrub_interval));
+    expect_read("CLA_SCRUB_CTRL", 32'hBEEF_0001);
+    csr_write(12'(header("CLA_SCRUB_CTRL")), 32'h1200_FFFE, 4'b1001, wresp);
+    @(posedge clk);
+    check(wresp == 0 && !scrub_enable && scrub_interval == 16'h12EF, "SCRUB_CTRL byte strobes");
+    expect_read("CLA_SCRUB_CTRL", 32'h12EF_0000);
+
+    // SCRUB_POS passes the scrubber's value through and ignores writes
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      scrub_position = $urandom;
+      expect_read("CLA_SCRUB_POS", scrub_position);
+    end
+    write_reg("CLA_SCRUB_POS", 32'hFFFF_FFFF);
+    expect_read("CLA_SCRUB_POS", scrub_position);
+
+    // SCRUB_PASS counts pulses, back to back too, and a write clears it
+    for (int i = 0; i < 7; i++) begin
+      @(negedge clk);
+      scrub_pass = 1'b1;
+      if (i == 3) begin
+        @(negedge clk);
+        scrub_pass = 1'b0;
+      end
+    end
+    @(negedge clk);
+    scrub_pass = 1'b0;
+    expect_read("CLA_SCRUB_PASS", 32'd7);
+    write_reg("CLA_SCRUB_PASS", 32'h0);
+    expect_read("CLA_SCRUB_PASS", 32'd0);
+    csr_read(12'(header("CLA_SCRUB_PASS")), data, resp);
+    check(resp == 0 && data == 0, "SCRUB_PASS after the clear");
+  endtask
+
   initial begin
     awvalid = 1'b0;
-    wvalid  = 1'b0;
+    wvalid = 1'b0;
     arvalid = 1'b0;
-    bready  = 1'b0;
-    rready  = 1'b0;
-    awaddr  = '0;
-    araddr  = '0;
-    wdata   = '0;
-    wstrb   = '0;
-    rst_n   = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
+    awaddr = '0;
+    araddr = '0;
+    wdata = '0;
+    wstrb = '0;
+    rst_n = 1'b0;
+    scrub_pass = 1'b0;
+    scrub_position = '0;
+    model_on = 1'b0;
+    model_res_held = 1'b0;
+    model_scrub_held = 1'b0;
+    model_overflow = 1'b0;
+    model_pushes = 0;
+    model_corr = '{default: 0};
+    model_uncorr = '{default: 0};
+    log_upd = '0;
+    log_res = '0;
+    log_scrub = '0;
+    quiet_sources();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
     check_package();
     check_registers();
+    check_scrub_registers();
+    check_log_order();
+    check_log_random(30);
+    check_table_counts();
 
     if (errors == 0 && checks > 100) begin
       $display("PASS regs: %0d checks", checks);
