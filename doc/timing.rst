@@ -6,9 +6,7 @@ build is ``PROFILE=ipv4`` with 4 trees, 12 node levels, 8 bucket stages and
 256 overflow entries, read from ``rtl/cla_ipv4.f``. The fakeram macros enter as
 their Liberty cells, so ``rtl/macros.f`` (our simulation models) is not read.
 The cells are the ASAP7 RVT libraries at SS in NLDM form, and the clock is
-1667 ps (600 MHz), the customer's figure. Note that the RTL as it stands has no
-overflow bank, counters or scrubber yet, so the figures cover the units that
-are built.
+1667 ps (600 MHz), the customer's figure.
 
 Running it
 ----------
@@ -60,74 +58,191 @@ Results
 -------
 
 The figures below are from one run of ``make synth`` on the RTL of this
-release.
+release, with the overflow bank, the counters and the scrubber in place.
 
 =========================================  ====================
 Figure                                     Value
 =========================================  ====================
-Cells                                      368,699
-Registers                                  67,801
-Area                                       912,737 um\ :sup:`2`
-Worst setup slack, layout estimate         +13 ps
-Worst setup slack, ideal clock             -105.8 ps
-Total negative slack, ideal clock          -1,354.6 ps
-Failing endpoints, ideal clock             42
+Cells                                      1,131,240
+Registers                                  191,759
+Area                                       1,091,239 um\ :sup:`2`
+Worst setup slack, layout estimate         +10 ps
+Worst setup slack, ideal clock             -90.1 ps
+Total negative slack, ideal clock          -2,981.6 ps
+Failing endpoints, ideal clock             82
 =========================================  ====================
 
 The layout estimate meets the clock, so ``make synth`` passes. With ideal
-clocks and no buffer repair, 42 endpoints of the tree levels still miss it.
-The worst slack of each register group, with ideal clocks:
+clocks and no buffer repair, 82 endpoints in three groups still miss it.
 
-=========================================  ========  ==================================================
-Group                                      Slack     Worst path
-=========================================  ========  ==================================================
-Tree level, cycle 1 (read, syndrome)       +44.8 ps  macro row select to ``node_syndrome_r``
-Tree level, cycle 2 (correct, count, add)  -105.8 ps ``node_syndrome_r`` to ``child_over_r`` (level 0)
-Tree level, cycle 3 (child select)         -22.5 ps  ``gt_r`` to the flop words of level 1's base RAM
-Tree leaf                                  +58.0 ps  leaf RAM row select to ``leaf_syndrome_r``
-Bucket stage, cycle 1 (read, syndrome)     +17.3 ps  macro row select to ``syndrome_r``
-Bucket stage, cycle 2 (correct, compare)   +323.9 ps ``syndrome_r`` to the range compare registers
-Bucket stage, cycle 3 (match, merge)       +61.7 ps  ``best_r`` of one stage to ``best_r`` of the next
-Bucket unit, other                         +17.3 ps  macro row select to ``syndrome_r``
-Command engine, fetch address add          +226.6 ps ``fetch_index_r`` to ``ar_addr_r``
-Command engine, completion address adds    +623.1 ps ``write_r`` to ``aw_addr_r``
-Command engine, any                        +110.7 ps ``slot_r`` to ``entry_cpl_addr_r``
-Key extractor                              +618.9 ps ``in_offset_r`` to ``window_r``
-Generation unit                            +611.4 ps ``i_res_tready`` to ``ready_r``
-Resolver                                   +151.9 ps action RAM row select to ``fix_syndrome_r``
-Register block                             +32.6 ps  ``uncorr_count_r`` to itself
-=========================================  ========  ==================================================
+* Register block (62 endpoints, -90.1 ps). The carry and saturation of the
+  32-bit ECC counts (``ECC_CORR_CNT`` and the per-table counts) miss into
+  their own registers, and the read data select misses by 25.9 ps.
+* Tree level, cycle 2 (-47.2 ps). The corrected base bits of the lookup fan
+  out into the range flags and low index sums of the children.
+* Tree level, cycle 1 (-12.0 ps). In levels 0 and 1, whose words are flops,
+  the read select and syndrome of the base word are late for the one-hot
+  syndrome registers.
 
-Failing paths
--------------
+Every other group meets the clock. The worst slack of each register group,
+with ideal clocks:
 
-Each of these needs an RTL change, because the clock stays at 1667 ps.
+=========================================  =========  ============================================================
+Group                                      Slack      Worst path
+=========================================  =========  ============================================================
+Tree level, cycle 1 (read, syndrome)       -12.0 ps   level 1 flop read address to ``lookup_base_syndrome_r``
+Tree level, cycle 2 (correct, count, add)  -47.2 ps   ``base_syndrome_high_r`` to ``child_over_r`` (level 1)
+Tree level, cycle 3 (child select)         +147.0 ps  ``node_fail_r`` to the row select of level 8's node RAM
+Tree leaf                                  +216.2 ps  leaf RAM row select to ``leaf_syndrome_r``
+Bucket stage, cycle 1 (read, syndrome)     +15.1 ps   macro row select to ``syndrome_r``
+Bucket stage, cycle 2 (correct, compare)   +487.4 ps  ``syndrome_r`` to the range compare registers
+Bucket stage, cycle 3 (match, merge)       +31.5 ps   ``best_r`` of one stage to ``best_r`` of the next
+Bucket unit, other                         +15.1 ps   macro row select to ``syndrome_r``
+Command engine, fetch address add          +231.4 ps  ``fetch_index_r`` to ``ar_addr_r``
+Command engine, completion address adds    +434.6 ps  ``write_r`` to ``aw_addr_r``
+Command engine, any                        +71.8 ps   ``hdr_r`` to ``entry_page_next_r``
+Key extractor                              +559.7 ps  ``i_key_tuser`` to ``in_offset_r``
+Generation unit                            +492.1 ps  ``gen_r`` to ``queue_r``
+Resolver                                   +3.8 ps    ``i_res_tready`` to the result FIFO count
+Overflow bank                              +25.3 ps   pair ``best_r`` to the next level's ``best_r``
+Counters                                   +105.4 ps  counter RAM row select to ``s2_syndrome_low_r``
+Scrubber                                   +42.7 ps   ``gen_r`` of the generation unit to ``waiting_r``
+Register block                             -90.1 ps   ``corr_count_r`` bit 0 to bit 1
+=========================================  =========  ============================================================
+
+Changes of this release
+-----------------------
+
+The run before the changes below, also of ``make synth`` on the default
+build, missed the clock by -205.5 ps with ideal clocks, at 268 endpoints
+(total -17,168.9 ps, layout estimate +6 ps). We changed the RTL of each path
+and kept every latency, including the edge at which ``cla_ctr`` samples a
+counter request.
+
+Tree clear address
+  The clear counter of ``cla_tree`` drove every level, and each level compared
+  it with its own depth and selected it into the address and data pins of its
+  macros, so one register reached every node and base macro through a
+  compare and two selects (-296 ps in an earlier run, -127.9 ps in the run
+  before). Each level now keeps a clear flag, a clear select and a write
+  address in flops of its own, loaded from the tree's next counter value, so
+  they hold the old values in the same cycles. Outside the clear the write
+  address register copies the access index. That index is held from the
+  encode state on, so the copy is current in the apply state, and an
+  assertion checks it. A macro pin now sees a flop and one select.
+
+Tree level, cycle 2
+  Cycle 1 now decodes the syndrome of the lookup's base word into two one-hot
+  halves, as it does for the content word, and the child counts take a copy
+  of the base corrected with one AND per bit. The parity bit is folded into
+  the high half of both decodes in cycle 1, so it no longer fans out in cycle
+  2. The full correction still feeds the other uses of the base, and an
+  assertion checks that both copies agree. The cost is the extra gate in cycle
+  1, which now misses by 12.0 ps in the flop levels.
+
+Counter index
+  ``cla_res`` picked the counter index with the uncorrectable flag of the
+  action word, which it decoded from the registered syndrome in the same
+  cycle, so the decode, the pick and the address select of ``cla_ctr`` formed
+  one path into the counter macros. The action table now also decodes the
+  flag a cycle earlier, from the syndrome at the SRAM output, and the resolver
+  registers the failed flag and the action index. Only the choice between the
+  fail counter and that register is left before ``cla_ctr``. This path did not
+  fail in the run before, and the counters group keeps over 100 ps.
+
+Register block counts
+  Each per-table count decodes its adds from the three event inputs into a
+  register of its own, so the event decode left the count's cycle. The
+  saturating add builds the carries of bits 2 and up as a tree of ANDs, and
+  the scrub pass count only selects its stepped value with the pass pulse.
+  The worst path moved from -205.5 ps to the -90.1 ps above, which is now the
+  saturation select of a count, with a fan-out of 32.
+
+=========================================  =============  ============
+Group                                      Before         After
+=========================================  =============  ============
+Tree level, cycle 1                        +72.3 ps       -12.0 ps
+Tree level, cycle 2                        -137.7 ps      -47.2 ps
+Tree level, cycle 3                        +0.4 ps        +147.0 ps
+Resolver                                   +123.3 ps      +3.8 ps
+Counters                                   +128.2 ps      +105.4 ps
+Register block                             -205.5 ps      -90.1 ps
+Worst, any path                            -205.5 ps      -90.1 ps
+Total negative slack                       -17,168.9 ps   -2,981.6 ps
+Failing endpoints                          268            82
+Layout estimate                            +6 ps          +10 ps
+=========================================  =============  ============
+
+The resolver's worst path runs from the ``i_res_tready`` port into the
+result FIFO count, which these changes did not touch, so its move is the
+run-to-run spread described below.
+
+Tree level paths
+----------------
+
+The release run left three groups of the tree level over the clock with ideal
+clocks, and a fourth showed in one run. We changed the RTL of each and kept
+the latency of the tree.
 
 Tree level, cycle 2, ``node_syndrome_r`` to ``child_over_r``
-  The level keeps three cycles. Cycle 2 now counts, for every child number,
-  the children of its type ahead of it, each count a small adder tree of its
-  own. The range flags compare the base against the constant depth of each
-  level less the count, so no add comes first, and the count picks its flag
-  and adds the low three index bits. The endpoint compares are written as a
-  tree of halves, because synthesis had built them as a ripple chain, and
-  each cut's compares are narrowed to its field in the same cycle. The path
-  left is the syndrome decode (fan-out of 29 and 15), the corrected child
-  types, the count (fan-out of 7) and the flag select, 105.8 ps over at level
-  0 with the fan-outs unbuffered.
+  The count of same-type children used to start from the corrected child
+  types, so the full syndrome decode and a carry chain of full adders came one
+  after the other. We now count on the types as stored, which are ready at the
+  start of the cycle, and work out the range flag and the low index sum for
+  that count and for one more and one less. A correction can change at most
+  one child type, because every type sits in segment 0 of the word, so it
+  moves the counts of the later children by one at most. The corrected types
+  then only pick one of the three. The counts are thermometer codes merged from
+  halves, and the pick is an AND-OR over one-hot counts, so no adder is left on
+  the path. The flips of the type bits come from a syndrome that cycle 1
+  registers as two one-hot halves, so one AND per bit replaces the decode. The
+  base word of the lookup's generation is also picked in cycle 1, ahead of its
+  correction.
 
 Tree level, cycle 3, ``gt_r`` to the flop words of level 1's base RAM
-  With one chunk per field a cut bit is now a register. Cycle 3 finishes the
-  kind of every child number from registers while the chunks combine, so the
-  cut bits select only the kind, the read flag and the low index bits. The
-  read flag (``read_here`` of the walk) tells the next level that the lookup
-  reads there, decoded a level ahead, and the next level's ports take it in
-  their last gates. The paths into the next level's macros and row registers
-  pass. Level 1's base RAM is small enough to be built of flops, and there
-  the read flag and the lookup index still reach the write enable of every
-  word, through the one address of the RAM wrapper, with fan-outs of 75, 38
-  and 37 that the ideal timing leaves unbuffered. No write ever uses the
-  lookup's address, so a write address of its own in the flop form of the
-  wrapper would take the lookup off this path.
+  The flop form of ``cla_ram_sp`` now lands a write one cycle after its
+  request, from registered enable, address and data, and decodes it from a
+  write address of its own (``WRITE_ADDR``). The late read flag of the walk
+  then drives a single register, not the enable of every word. The flop form
+  also registers the read address and selects the word after the edge, as a
+  macro does, so the lookup's index no longer meets a 32-way select in cycle
+  3. With fields of one chunk, cycle 2 registers the child number one-hot,
+  so the cut bits no longer fan out to every child's select.
+
+``acc_state_r`` to ``o_ret`` in ``cla_tree``
+  The return register loaded under a decode of the state, which fanned out to
+  every bit of the word. It now loads in every cycle and is only looked at
+  with ``o_ret_valid``. A scrub keeps the flags of its read in a small register
+  of its own for the return after its write-back.
+
+We checked the changes on one ``cla_tree`` of the default build, synthesized
+alone at the slow corner with the constraints of the block and the same
+synthesis settings as ``make synth``. The ideal-clock slacks by register group:
+
+=======================================  ===========  ==========
+Group                                    Before       After
+=======================================  ===========  ==========
+Tree level, cycle 1                      +136.6 ps    +117.2 ps
+Tree level, cycle 2                      -109.4 ps    -25.9 ps
+Tree level, cycle 3                      -55.5 ps     +305.3 ps
+Tree leaf                                +472.8 ps    +511.2 ps
+Access register                          +202.8 ps    +332.7 ps
+Worst, any path                          -109.4 ps    -25.9 ps
+Total negative slack                     -13,567 ps   -48 ps
+Failing endpoints                        157          4
+Layout estimate                          +8 ps        +12 ps
+=======================================  ===========  ==========
+
+Before the change, 139 of the failing endpoints ran from ``i_gen`` into the
+write enables of level 0's flop words (-92.8 ps), through the walk's read
+flag. Note that synthesis meets the clock by its layout estimate and then
+trades the spare time for area, so the ideal-clock slacks move by tens of
+picoseconds from one run to the next. The four endpoints still failing after
+the change (range flags of cycle 2, from the base word's syndrome) are of that
+size, and so are the cycle 1 and cycle 2 figures of the whole design above.
+Built for speed instead, the same block comes to a period of 707 ps before
+and 746 ps after the change by the estimate, so these paths have ample room
+once layout buffers their fan-outs.
 
 Closed paths
 ------------

@@ -8,6 +8,10 @@ set tree_cycle1_ends {
   g_tree*.u_tree.g_level*.u_level.node_word_r*
   g_tree*.u_tree.g_level*.u_level.base_syndrome_r*
   g_tree*.u_tree.g_level*.u_level.base_word_r*
+  g_tree*.u_tree.g_level*.u_level.lookup_base_syndrome_r*
+  g_tree*.u_tree.g_level*.u_level.lookup_base_word_r*
+  g_tree*.u_tree.g_level*.u_level.syndrome_low_r*
+  g_tree*.u_tree.g_level*.u_level.syndrome_high_r*
 }
 set tree_cycle2_ends {
   g_tree*.u_tree.g_level*.u_level.walk_3_r*
@@ -24,7 +28,12 @@ set tree_cycle2_ends {
   g_tree*.u_tree.g_level*.u_level.next_bad_r*
   g_tree*.u_tree.g_level*.u_level.next_following_r*
   g_tree*.u_tree.g_level*.u_level.next_level_r*
+  g_tree*.u_tree.g_level*.u_level.fail_loc_r*
+  g_tree*.u_tree.g_level*.u_level.node_bad_loc_r*
+  g_tree*.u_tree.g_level*.u_level.base_bad_loc_r*
   g_tree*.u_tree.g_level*.u_level.g_cut*
+  g_tree*.u_tree.g_level*.u_level.g_child_hot.child_hot_r*
+  g_tree*.u_tree.g_level*.u_level.g_child_combine.gt_low_r*
 }
 set tree_cycle3_starts $tree_cycle2_ends
 
@@ -60,5 +69,8 @@ set report_paths [list \
   [list "key extractor"                                 {} {u_key.*}] \
   [list "generation unit"                               {} {u_gen.*}] \
   [list "resolver"                                      {} {u_res.*}] \
+  [list "overflow bank"                                 {} {u_ovf.*}] \
+  [list "counters"                                      {} {u_ctr.*}] \
+  [list "scrubber"                                      {} {u_ecc.*}] \
   [list "register block"                                {} {u_csr.*}] \
 ]
