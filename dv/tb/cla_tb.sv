@@ -229,6 +229,9 @@ module cla_tb
   // ---------------------------------------------------------------------------
   tb_model model;
   tb_scoreboard sb;
+  bit started;
+  string selected;
+  longint startup_checks;
   string test_name;
   string case_dir;
   int seed;
@@ -236,6 +239,8 @@ module cla_tb
   longint reset_release_cycle;
 
   initial begin
+    tb_build::num_trees = NUM_TREES;
+    tb_build::ovf_entries = OVF_ENTRIES;
     model = new();
     sb = new(model);
     tb_env::model = model;
@@ -317,6 +322,8 @@ module cla_tb
     int index;
     int opcode;
     int status;
+    tb_ctr_read read;
+    bit [63:0] rdbk_addr;
   } cpl_expect_t;
 
   bit [63:0] cmd_base = 64'h0000_0001_0000_0000;
@@ -332,7 +339,7 @@ module cla_tb
   int poll_interval = 16;
   int ring_generation;
   bit inject_pending;
-  bit inject_to_action;
+  int inject_value;
 
   task automatic ring_init();
     ring_generation++;
@@ -376,9 +383,24 @@ module cla_tb
         want.opcode,
         want.status
         ));
-    if (want.opcode != OPC_TBL_RD)
+    if (want.opcode == OPC_CTR_RD)
+      check(word[39:34] == '0, $sformatf("completion %h has reserved bits set", word));
+    else if (want.opcode != OPC_TBL_RD)
       check(word[127:32] == '0, $sformatf("completion %h has bits set above status", word));
     if (want.opcode == OPC_COMMIT && word[31:24] == STS_OK) sb.commits_done++;
+
+    // Counter reads are checked once every hit that may come before them is seen
+    if (want.read != null) begin
+      want.read.done = 1'b1;
+      want.read.done_cycle = tb_env::cycle;
+      want.read.completion = word;
+      if (want.opcode == OPC_TBL_RD) begin
+        bit [1023:0] block;
+        block = u_mem.read_block(want.rdbk_addr, 16);
+        want.read.readback = block[87:0];
+      end
+      sb.settle_reads();
+    end
   endtask
 
   task automatic completion_poller(int generation);
@@ -421,23 +443,57 @@ module cla_tb
       end
     end
     u_mem.write_block(cmd_base + 64'(cmd_prod) * 128, desc.pack(), 128);
-    want.index  = cmd_prod;
+    want.index = cmd_prod;
     want.opcode = desc.opcode;
     want.status = desc.usual_status();
+    want.read = null;
+    want.rdbk_addr = desc.rdbk_addr;
+    if (want.status == STS_OK) want.read = model_apply(desc);
     cpl_expect.push_back(want);
-    if (desc.opcode == OPC_COMMIT) void'(model.commit());
-    if (inject_pending && (desc.write_a || desc.write_b) &&
-        (desc.opcode == OPC_NODE_WR || desc.opcode == OPC_LEAF_WR ||
-         desc.opcode == OPC_RULE_WR || desc.opcode == OPC_ACT_WR)) begin
-      inject_pending   = 1'b0;
-      inject_to_action = desc.opcode == OPC_ACT_WR;
-    end else begin
-      inject_to_action = 1'b0;
-    end
-    if (desc.opcode == OPC_ACT_WR && desc.write_a)
-      model.write_action(desc.index, desc.act_rec, inject_to_action);
     cmd_prod = (cmd_prod + 1) % cmd_size;
     unrung++;
+  endtask
+
+  // What an executed descriptor changes in the model. ECC_INJECT goes to the
+  // next executed write of any table, or CTR_RD.
+  function automatic tb_ctr_read model_apply(tb_desc desc);
+    tb_ctr_read read;
+    int inject;
+    bit writes;
+    read = null;
+    writes = (desc.write_a || desc.write_b) &&
+        (desc.opcode == OPC_NODE_WR || desc.opcode == OPC_LEAF_WR || desc.opcode == OPC_RULE_WR ||
+         desc.opcode == OPC_ROOT_WR || desc.opcode == OPC_OVF_WR || desc.opcode == OPC_ACT_WR);
+    inject = 0;
+    if (inject_pending && (writes || desc.opcode == OPC_CTR_RD)) begin
+      inject_pending = 1'b0;
+      inject = inject_value;
+    end
+    case (desc.opcode)
+      OPC_COMMIT: void'(model.commit());
+      OPC_ACT_WR: begin
+        if (desc.write_a) model.write_action(desc.index, desc.act_rec, inject == ECC_BAD);
+        if (desc.act_name != "") model.act_names[desc.act_name] = desc.index;
+      end
+      OPC_OVF_WR: begin
+        desc.build_data();
+        model.write_ovf(desc.index, desc.write_a, desc.rule, desc.write_b, desc.gen, desc.data_b[0],
+                        inject);
+      end
+      OPC_CTR_RD: read = model.counters.add_read(desc.index, 1'b1, 0, desc.clear, inject);
+      OPC_TBL_RD:
+      if (desc.table_code == TBL_COUNTER)
+        read = model.counters.add_read(desc.index, 1'b0, desc.stage, 1'b0, 0);
+      default: ;
+    endcase
+    return read;
+  endfunction
+
+  // Arms ECC_INJECT for the next executed write
+  task automatic arm_inject(int value);
+    csr_write(CSR_ECC_INJECT, value);
+    inject_pending = 1'b1;
+    inject_value = value;
   endtask
 
   task automatic ring_submit_list(tb_desc descs[$]);
@@ -487,6 +543,7 @@ module cla_tb
     u_mem.clear_errors();
     rst_n <= 1'b1;
     reset_release_cycle = tb_env::cycle;
+    sb.reset_cycle = reset_release_cycle;
   endtask
 
   task automatic wait_clear_done();
@@ -520,11 +577,23 @@ module cla_tb
     model.fail_action = rec;
   endtask
 
+  task automatic set_fail_counter(int index);
+    csr_write(CSR_FAIL_COUNTER, index);
+    model.fail_counter = index;
+  endtask
+
+  task automatic set_default_action(int index);
+    csr_write(CSR_DEFAULT_ACTION, index);
+    model.default_action = index;
+  endtask
+
+  // Error results count apart from every action index the tests use
   task automatic start_up();
     apply_reset();
     wait_clear_done();
     ring_init();
     set_fail_action(64'hfa11_c105_ed00_0bad);
+    set_fail_counter(13'h1ffe);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -575,6 +644,7 @@ module cla_tb
     item.tuser[2:0] = profile[2:0];
     item.tuser[18:3] = 16'($urandom_range(1518, 64));
     item.expect_rule = -2;
+    item.gap = 0;
     return item;
   endfunction
 
@@ -719,28 +789,83 @@ module cla_tb
     end
   endfunction
 
+  // Tests that send no keys pass on checks of their own. Every other test
+  // must compare results, so a lookup test that saw none fails.
+  function automatic bit lookup_test(string name);
+    case (name)
+      "csr_first_cycle", "host_ring_wrap", "host_readback", "host_opcodes", "host_fetch_error",
+          "host_doorbell_during_fetch", "host_cpl_full", "host_reset_first_cycle":
+      return 1'b0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Counter sums equal hits: a CTR_RD of every counter the test reached,
+  // checked against the model like any other read
+  bit counter_sums_on = 1'b1;
+
+  task automatic counter_sums();
+    bit [31:0] status;
+    int indices[$];
+    longint packets;
+    ctr_pair_t sum;
+    foreach (model.counters.used[i]) indices.push_back(i);
+    check(indices.size() > 0, "no lookup reached a counter");
+    csr_read(CSR_STATUS, status);
+    check(!status[1], $sformatf("ring halted (STATUS %h) before the counter sums", status));
+    if (status[1]) return;
+    foreach (indices[i]) begin
+      tb_desc read;
+      read = new();
+      read.opcode = OPC_CTR_RD;
+      read.index = indices[i];
+      ring_submit(read);
+    end
+    ring_wait_idle();
+    sb.settle_reads();
+    check(model.counters.open.size() == 0, $sformatf("%0d counter reads not settled",
+                                                     model.counters.open.size()));
+    packets = 0;
+    foreach (indices[i]) begin
+      check(model.counters.total(indices[i], sum), $sformatf(
+            "counter %0d has no definite total after the reads", indices[i]));
+      packets += longint'(sum.packets);
+    end
+    $display("counter sums: %0d counters read, %0d packets, %0d hits in the model", indices.size(),
+             packets, model.counters.hits);
+  endtask
+
   task automatic finish_test();
     bit passed;
+    bit lookups;
     wait_drain();
     if (ring_generation > 0 && rst_n) ring_wait_idle(200000);
+    lookups = lookup_test(selected);
+    if (lookups) begin
+      check(sb.result_checks > 0, "a lookup test compared no result");
+      if (counter_sums_on && ring_generation > 0 && rst_n) counter_sums();
+    end
     passed = sb.errors == 0 && tb_env::protocol_errors == 0 && tb_text::errors == 0 &&
-        sb.checks > 0;
+        sb.checks > startup_checks && (!lookups || sb.result_checks > 0);
     if (passed) begin
-      $display("TEST %s PASSED checks=%0d", test_name, sb.checks + tb_env::protocol_checks);
+      $display("TEST %s PASSED checks=%0d results=%0d", test_name,
+               sb.checks + tb_env::protocol_checks, sb.result_checks);
       $finish;
     end else begin
-      $display("TEST %s FAILED checks=%0d errors=%0d protocol_errors=%0d reader_errors=%0d%s",
-               test_name, sb.checks + tb_env::protocol_checks, sb.errors, tb_env::protocol_errors,
-               tb_text::errors, sb.checks == 0 ? " (no checks)" : "");
+      $display("TEST %s FAILED checks=%0d results=%0d errors=%0d protocol_errors=%0d reader_errors=%0d%s",
+               test_name, sb.checks + tb_env::protocol_checks, sb.result_checks, sb.errors,
+               tb_env::protocol_errors, tb_text::errors, sb.checks <= startup_checks ?
+               " (no checks)" : (lookups && sb.result_checks == 0) ? " (no results compared)" : "");
       $fatal(1, "test failed");
     end
   endtask
 
-  bit started;
-  string selected;
-
   `include "cla_tests_top.sv"
   `include "cla_tests_host.sv"
+  `include "cla_tests_ctr.sv"
+  `include "cla_tests_ovf.sv"
+  `include "cla_tests_ecc.sv"
+  `include "cla_tests_param.sv"
 
   // ---------------------------------------------------------------------------
   // Dispatcher
@@ -770,10 +895,13 @@ module cla_tb
           slot_prio_offset(),
           spec_slot_prio_offset()
           ));
+    startup_checks = sb.checks;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     selected = base_name(test_name);
-    if (!top_test_known(selected) && !host_test_known(selected)) begin
+    if (!top_test_known(selected) && !host_test_known(selected) && !ctr_test_known(selected) &&
+        !ovf_test_known(selected) && !param_test_known(selected) &&
+        !ecc_test_known(selected)) begin
       $display("TEST %s FAILED unknown test name", test_name);
       $fatal(1, "unknown test");
     end

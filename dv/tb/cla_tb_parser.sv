@@ -35,6 +35,8 @@ module cla_tb_parser
   longint stall_cycles;
 
   bit holding;
+  bit gap_served;
+  int idle_left;
   int held_expect;
   longint phase;
   int burst_left;
@@ -76,6 +78,8 @@ module cla_tb_parser
     if (!i_rst_n) begin
       o_tvalid <= 1'b0;
       holding = 1'b0;
+      gap_served = 1'b0;
+      idle_left = 0;
       phase = 0;
       burst_left = 0;
       gap_left = 0;
@@ -89,9 +93,17 @@ module cla_tb_parser
         stall_cycles++;
       end
       if (!holding) begin
-        if (enabled && keys.size() > 0 && slot_open()) begin
+        if (idle_left > 0) begin
+          idle_left--;
+          o_tvalid <= 1'b0;
+        end else if (enabled && keys.size() > 0 && keys[0].gap > 0 && !gap_served) begin
+          idle_left  = keys[0].gap - 1;
+          gap_served = 1'b1;
+          o_tvalid <= 1'b0;
+        end else if (enabled && keys.size() > 0 && slot_open()) begin
           key_item_t item;
           item = keys.pop_front();
+          gap_served = 1'b0;
           o_tdata  <= item.hdr;
           o_tuser  <= item.tuser;
           o_tvalid <= 1'b1;

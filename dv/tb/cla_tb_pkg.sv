@@ -15,6 +15,7 @@ package cla_tb_pkg;
   localparam int NUM_PROFILE_REGS = 8;
   localparam int LEAF_COUNT = 8192;
   localparam int ACTION_COUNT = 8192;
+  localparam int COUNTER_COUNT = 8192;
 
   // Opcodes, table codes and status codes
   localparam int OPC_NOP = 'h00;
@@ -49,7 +50,23 @@ package cla_tb_pkg;
   localparam int LOGC_LOOKUP_ECC = 'h10;
   localparam int LOGC_LOOKUP_BAD = 'h11;
   localparam int LOGC_ACTION_ECC = 'h12;
+  localparam int LOGC_LOOKUP_CORR = 'h13;
+  localparam int LOGC_COUNTER_ECC = 'h14;
   localparam int LOGC_READ_ECC = 'h20;
+  localparam int LOGC_READ_CORR = 'h21;
+  localparam int LOGC_SCRUB_CORR = 'h30;
+  localparam int LOGC_SCRUB_ECC = 'h31;
+
+  // Table codes
+  localparam int TBL_NODE = 0;
+  localparam int TBL_BASE = 1;
+  localparam int TBL_LEAF = 2;
+  localparam int TBL_ROOT = 3;
+  localparam int TBL_SLOT = 4;
+  localparam int TBL_VIS = 5;
+  localparam int TBL_ACTION = 6;
+  localparam int TBL_OVF = 7;
+  localparam int TBL_COUNTER = 8;
 
   // CSR offsets
   localparam bit [11:0] CSR_ID = 12'h000;
@@ -91,6 +108,11 @@ package cla_tb_pkg;
   localparam bit [11:0] CSR_MISS_CNT_LO = 12'h090;
   localparam bit [11:0] CSR_MISS_CNT_HI = 12'h094;
   localparam bit [11:0] CSR_SAVED_CPL0 = 12'h0A0;
+  localparam bit [11:0] CSR_SCRUB_CTRL = 12'h0B0;
+  localparam bit [11:0] CSR_SCRUB_PASS = 12'h0B4;
+  localparam bit [11:0] CSR_SCRUB_POS = 12'h0B8;
+  localparam bit [11:0] CSR_ECC_CORR_T = 12'h100;
+  localparam bit [11:0] CSR_ECC_UNCORR_T = 12'h104;
   localparam bit [11:0] CSR_PROFILE = 12'h400;
 
   localparam bit [31:0] BLOCK_ID = 32'h434C_4131;
@@ -98,8 +120,14 @@ package cla_tb_pkg;
   // ---------------------------------------------------------------------------
   // Build sizes, from the specification
   // ---------------------------------------------------------------------------
+  // Build parameters that the text reader and the model need, set by the top
+  class tb_build;
+    static int num_trees = 4;
+    static int ovf_entries = 256;
+  endclass
+
   function automatic int spec_latency(int node_stages, int bucket_stages);
-    return 3 * node_stages + bucket_stages + 16;
+    return 3 * node_stages + bucket_stages + 20;
   endfunction
 
   function automatic int spec_fifo_depth(int node_stages, int bucket_stages);
@@ -488,6 +516,7 @@ package cla_tb_pkg;
     int root_index;
     // Action
     bit [63:0] act_rec;
+    string act_name;
 
     int expect_status;  // -1: the usual status of the opcode
     string text;
@@ -522,6 +551,7 @@ package cla_tb_pkg;
       root_level = 0;
       root_index = 0;
       act_rec = '0;
+      act_name = "";
       expect_status = -1;
       text = "";
     endfunction
@@ -558,6 +588,7 @@ package cla_tb_pkg;
       other.root_level = root_level;
       other.root_index = root_index;
       other.act_rec = act_rec;
+      other.act_name = act_name;
       other.expect_status = expect_status;
       other.text = text;
       return other;
@@ -566,8 +597,16 @@ package cla_tb_pkg;
     // Status expected in the completion when the descriptor is valid
     function int usual_status();
       if (expect_status >= 0) return expect_status;
-      if (opcode == OPC_OVF_WR || opcode == OPC_CTR_RD) return STS_NOT_BUILT;
-      if (opcode == OPC_TBL_RD && (table_code == 7 || table_code == 8)) return STS_NOT_BUILT;
+      case (opcode)
+        OPC_OVF_WR:
+        if (index >= tb_build::ovf_entries || (!write_a && !write_b)) return STS_RANGE;
+        OPC_CTR_RD: if (index >= COUNTER_COUNT) return STS_RANGE;
+        OPC_TBL_RD: begin
+          if (table_code == TBL_OVF && index >= tb_build::ovf_entries) return STS_RANGE;
+          if (table_code == TBL_COUNTER && (stage > 1 || index >= COUNTER_COUNT)) return STS_RANGE;
+        end
+        default: ;
+      endcase
       return STS_OK;
     endfunction
 
@@ -632,6 +671,7 @@ package cla_tb_pkg;
     big_t hdr;
     bit [50:0] tuser;
     int expect_rule;  // rule id, -1 miss, -2 not given
+    int gap;  // idle cycles the parser leaves before offering the key
   } key_item_t;
 
   class tb_text;
@@ -906,6 +946,7 @@ package cla_tb_pkg;
         for (int f = 0; f < MAX_FIELDS; f++) fields[f] = '0;
         profile = 0;
         item.expect_rule = -2;
+        item.gap = 0;
         for (int i = 0; i < names.size(); i++) begin
           field = field_by_name(names[i]);
           if (field >= 0) begin
@@ -1141,7 +1182,8 @@ package cla_tb_pkg;
         end else if (name == "vis") begin
           void'(number_of(value, where, desc.vis));
           desc.write_b = 1'b1;
-        end else if (name == "valid" && desc.opcode == OPC_RULE_WR && !desc.raw_data) begin
+        end else if (name == "valid" && (desc.opcode == OPC_RULE_WR || desc.opcode == OPC_OVF_WR) &&
+                     !desc.raw_data) begin
           void'(number_of(value, where, scratch));
           if (scratch == 0) desc.rule.valid = 1'b0;
           content = 1'b1;
@@ -1191,12 +1233,15 @@ package cla_tb_pkg;
         if (names[i] == "name") begin
           act_by_name[values[i]] = desc.index;
           rec_by_name[values[i]] = desc.act_rec;
+          desc.act_name = values[i];
         end
 
       if (desc.opcode == OPC_NODE_WR && (has_nbase || has_lbase)) desc.write_b = 1'b1;
-      if (desc.opcode == OPC_RULE_WR && content) desc.write_a = 1'b1;
+      if ((desc.opcode == OPC_RULE_WR || desc.opcode == OPC_OVF_WR) && content)
+        desc.write_a = 1'b1;
       if (desc.opcode == OPC_LEAF_WR) desc.write_a = 1'b1;
-      if (desc.opcode == OPC_RULE_WR && desc.rule != null && desc.rule.act_index < 0 && content &&
+      if ((desc.opcode == OPC_RULE_WR || desc.opcode == OPC_OVF_WR) && desc.rule != null &&
+          desc.rule.act_index < 0 && content &&
           desc.rule.valid) begin
         fail(where, {"unknown action ", desc.rule.act_name});
         return null;
@@ -1234,14 +1279,333 @@ package cla_tb_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Counter model
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    bit [47:0] bytes;
+    bit [39:0] packets;
+  } ctr_pair_t;
+
+  // ECC state of a stored word, also the ECC_INJECT value that leaves it so
+  localparam int ECC_GOOD = 0;
+  localparam int ECC_CORRECTED = 1;
+  localparam int ECC_BAD = 2;
+
+  // One read of a counter pair: CTR_RD reads both copies, TBL_RD one of them
+  class tb_ctr_read;
+    int index;
+    bit both;
+    int copy_sel;
+    bit clear;
+    int inject;
+    bit done;
+    longint done_cycle;
+    bit [127:0] completion;
+    bit [87:0] readback;
+    bit settled;
+    ctr_pair_t sum;
+  endclass
+
+  // One way in which the hits seen so far can fall around the reads of a copy
+  // that are still open. A read "splits" the copy's stream of hits: it takes
+  // the word at that point.
+  class tb_ctr_hyp;
+    ctr_pair_t value;
+    int state;
+    int splits;
+    ctr_pair_t taken[$];
+    int taken_state[$];
+
+    function tb_ctr_hyp copy();
+      tb_ctr_hyp other;
+      other = new();
+      other.value = value;
+      other.state = state;
+      other.splits = splits;
+      other.taken = taken;
+      other.taken_state = taken_state;
+      return other;
+    endfunction
+
+    function string key();
+      string text;
+      text = $sformatf("%0d:%h:%0d", splits, value, state);
+      foreach (taken[i]) text = {text, $sformatf(":%h/%0d", taken[i], taken_state[i])};
+      return text;
+    endfunction
+
+    // An uncorrectable copy reads as zero. CTR_RD writes zero or the pair back,
+    // with ECC_INJECT applied; TBL_RD writes back only a corrected word.
+    function void split(tb_ctr_read read);
+      taken.push_back(state == ECC_BAD ? ctr_pair_t'(0) : value);
+      taken_state.push_back(state);
+      if (read.both) begin
+        if (read.clear || state == ECC_BAD) value = '0;
+        state = read.inject;
+      end else if (state == ECC_CORRECTED) begin
+        state = ECC_GOOD;
+      end
+      splits++;
+    endfunction
+  endclass
+
+  class tb_ctr_copy;
+    tb_ctr_hyp hyps[$];
+    tb_ctr_read reads[$];
+
+    function new();
+      tb_ctr_hyp first;
+      first = new();
+      first.value = '0;
+      first.state = ECC_GOOD;
+      first.splits = 0;
+      hyps.push_back(first);
+    endfunction
+
+    // Keeps the hypotheses that explain this hit's result, trying every
+    // number of open reads falling just before it. Returns "" when some do.
+    function string hit(bit [15:0] length, bit [39:0] field, bit error_bit, bit search_error);
+      tb_ctr_hyp next[$];
+      bit seen[string];
+      foreach (hyps[i]) begin
+        for (int extra = 0; hyps[i].splits + extra <= reads.size(); extra++) begin
+          tb_ctr_hyp candidate;
+          string name;
+          candidate = hyps[i].copy();
+          for (int j = 0; j < extra; j++) candidate.split(reads[candidate.splits]);
+          if (candidate.state == ECC_BAD) begin
+            if (field != 40'd1 || !error_bit) continue;
+            candidate.value.packets = 40'd1;
+            candidate.value.bytes = 48'(length);
+          end else begin
+            if (field != candidate.value.packets + 40'd1 || error_bit != search_error) continue;
+            candidate.value.packets += 40'd1;
+            candidate.value.bytes += 48'(length);
+          end
+          candidate.state = ECC_GOOD;
+          name = candidate.key();
+          if (seen.exists(name)) continue;
+          seen[name] = 1'b1;
+          next.push_back(candidate);
+        end
+      end
+      if (next.size() == 0) begin
+        if (hyps[0].state == ECC_BAD)
+          return $sformatf("hit %0d error %0d, expected a restart (hit 1, error 1)", field,
+                           error_bit);
+        return $sformatf("hit %0d error %0d, expected hit %0d error %0d%s", field, error_bit,
+                         hyps[0].value.packets + 40'd1, search_error,
+                         reads.size() > 0 ? " or a value after an open read" : "");
+      end
+      hyps = next;
+      return "";
+    endfunction
+
+    // Takes the read at its latest possible point in every hypothesis that
+    // has not taken it yet
+    function void close(tb_ctr_read read);
+      foreach (hyps[i]) if (hyps[i].splits == 0) hyps[i].split(read);
+    endfunction
+
+    // Drops the settled read from the hypotheses that agree with its result
+    function void retire(bit keep[int]);
+      tb_ctr_hyp next[$];
+      bit seen[string];
+      foreach (hyps[i]) begin
+        string name;
+        if (!keep.exists(i)) continue;
+        void'(hyps[i].taken.pop_front());
+        void'(hyps[i].taken_state.pop_front());
+        hyps[i].splits--;
+        name = hyps[i].key();
+        if (seen.exists(name)) continue;
+        seen[name] = 1'b1;
+        next.push_back(hyps[i]);
+      end
+      hyps = next;
+      void'(reads.pop_front());
+    endfunction
+
+    // Value and ECC state when every hypothesis agrees, with no read open
+    function bit definite(output ctr_pair_t value, output int state);
+      value = hyps[0].value;
+      state = hyps[0].state;
+      if (reads.size() != 0) return 1'b0;
+      foreach (hyps[i]) if (hyps[i].value != value || hyps[i].state != state) return 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Every counter pair in copies A (0) and B (1)
+  class tb_counters;
+    tb_ctr_copy copies[int];
+    tb_ctr_read open[$];
+    bit used[int];
+    longint hits;
+    longint reads_settled;
+
+    function void reset();
+      copies.delete();
+      open.delete();
+      used.delete();
+    endfunction
+
+    function tb_ctr_copy get(int index, int copy_sel);
+      int name;
+      name = 2 * index + copy_sel;
+      if (!copies.exists(name)) copies[name] = new();
+      return copies[name];
+    endfunction
+
+    function string hit(int index, int copy_sel, bit [15:0] length, bit [39:0] field,
+                        bit error_bit, bit search_error);
+      used[index] = 1'b1;
+      hits++;
+      return get(index, copy_sel).hit(length, field, error_bit, search_error);
+    endfunction
+
+    // A read placed on the ring; it may take effect from now on
+    function tb_ctr_read add_read(int index, bit both, int copy_sel, bit clear, int inject);
+      tb_ctr_read read;
+      read = new();
+      read.index = index;
+      read.both = both;
+      read.copy_sel = copy_sel;
+      read.clear = clear;
+      read.inject = inject;
+      if (both || copy_sel == 0) get(index, 0).reads.push_back(read);
+      if (both || copy_sel == 1) get(index, 1).reads.push_back(read);
+      open.push_back(read);
+      used[index] = 1'b1;
+      return read;
+    endfunction
+
+    // Marks a copy's stored word, for tests that corrupt it another way
+    function void set_state(int index, int copy_sel, int state);
+      tb_ctr_copy entry;
+      entry = get(index, copy_sel);
+      foreach (entry.hyps[i]) entry.hyps[i].state = state;
+    endfunction
+
+    // Checks a finished read once no later hit can fall before it. Of the
+    // hypotheses, only those that agree with the completion go on.
+    function string settle(tb_ctr_read read);
+      tb_ctr_copy copy_a;
+      tb_ctr_copy copy_b;
+      bit keep_a[int];
+      bit keep_b[int];
+      string allowed;
+      int shown;
+      read.settled = 1'b1;
+      reads_settled++;
+      if (open.size() > 0 && open[0] == read) void'(open.pop_front());
+      copy_a = get(read.index, read.both ? 0 : read.copy_sel);
+      copy_b = get(read.index, 1);
+      if (copy_a.reads.size() == 0 || copy_a.reads[0] != read ||
+          (read.both && (copy_b.reads.size() == 0 || copy_b.reads[0] != read)))
+        return $sformatf("counter %0d: reads settled out of ring order", read.index);
+      copy_a.close(read);
+      allowed = "";
+      shown = 0;
+      if (read.both) begin
+        copy_b.close(read);
+        foreach (copy_a.hyps[i])
+        foreach (copy_b.hyps[j]) begin
+          ctr_pair_t sum;
+          bit uncorrectable;
+          bit corrected;
+          sum.packets = copy_a.hyps[i].taken[0].packets + copy_b.hyps[j].taken[0].packets;
+          sum.bytes = copy_a.hyps[i].taken[0].bytes + copy_b.hyps[j].taken[0].bytes;
+          uncorrectable = copy_a.hyps[i].taken_state[0] == ECC_BAD ||
+              copy_b.hyps[j].taken_state[0] == ECC_BAD;
+          corrected = copy_a.hyps[i].taken_state[0] == ECC_CORRECTED ||
+              copy_b.hyps[j].taken_state[0] == ECC_CORRECTED;
+          // With one copy uncorrectable, ecc_corrected may go either way
+          if (read.completion[79:40] == sum.packets && read.completion[127:80] == sum.bytes &&
+              read.completion[33] == uncorrectable &&
+              (uncorrectable || read.completion[32] == corrected)) begin
+            keep_a[i] = 1'b1;
+            keep_b[j] = 1'b1;
+            read.sum = sum;
+          end else if (shown < 4) begin
+            allowed = {allowed, $sformatf(" (%0d, %0d, flags %0d%0d)", sum.packets, sum.bytes,
+                                          uncorrectable, corrected)};
+            shown++;
+          end
+        end
+        if (keep_a.size() == 0)
+          return $sformatf(
+              "CTR_RD ctr=%0d clear=%0d: completion packets %0d bytes %0d flags %0d%0d, model allows%s",
+              read.index, read.clear, read.completion[79:40], read.completion[127:80],
+              read.completion[33], read.completion[32], allowed);
+        copy_a.retire(keep_a);
+        copy_b.retire(keep_b);
+      end else begin
+        foreach (copy_a.hyps[i]) begin
+          bit uncorrectable;
+          uncorrectable = copy_a.hyps[i].taken_state[0] == ECC_BAD;
+          if (read.completion[33] == uncorrectable &&
+              (uncorrectable || (read.completion[32] ==
+                                 (copy_a.hyps[i].taken_state[0] == ECC_CORRECTED) &&
+                                 read.readback == copy_a.hyps[i].taken[0])))
+            keep_a[i] = 1'b1;
+          else if (shown < 4) begin
+            allowed = {allowed, $sformatf(" (%0d, %0d)", copy_a.hyps[i].taken[0].packets,
+                                          copy_a.hyps[i].taken[0].bytes)};
+            shown++;
+          end
+        end
+        if (keep_a.size() == 0)
+          return $sformatf(
+              "TBL_RD COUNTER index %0d copy %0d: readback packets %0d bytes %0d flags %0d%0d, model allows%s",
+              read.index, read.copy_sel, read.readback[39:0], read.readback[87:40],
+              read.completion[33], read.completion[32], allowed);
+        copy_a.retire(keep_a);
+      end
+      return "";
+    endfunction
+
+    // Sum of both copies once every hypothesis agrees
+    function bit total(int index, output ctr_pair_t sum);
+      ctr_pair_t value_a;
+      ctr_pair_t value_b;
+      int state_a;
+      int state_b;
+      bit sure;
+      sure = get(index, 0).definite(value_a, state_a);
+      sure &= get(index, 1).definite(value_b, state_b);
+      sum.packets = value_a.packets + value_b.packets;
+      sum.bytes = value_a.bytes + value_b.bytes;
+      return sure;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
+
   class tb_epoch;
     tb_rule rules[$];
     bit [63:0] actions[int];
     bit bad_action[int];
     tb_rule error_regions[$];  // keys inside any of these give an error result
+    // Overflow entries visible in the epoch's generation, lowest entry first
+    tb_rule ovf_rules[$];
+    int ovf_index[$];
+    bit ovf_error;
+    int ovf_error_entry;
+    bit ovf_corrected;
   endclass
+
+  // What the model expects of one lookup besides the result word
+  typedef struct {
+    int rule_id;  // -1 miss, -3 error
+    int counter;
+    bit search_error;
+    bit from_ovf;
+    bit ovf_error;
+    bit ovf_corrected;
+  } lookup_info_t;
 
   class tb_model;
     tb_epoch epochs[$];
@@ -1250,11 +1614,23 @@ package cla_tb_pkg;
     bit pending_bad[int];
     tb_rule pending_errors[$];
     int default_action;
+    int fail_counter;
     bit [63:0] fail_action;
     int prof_offset[NUM_PROFILE_REGS][MAX_FIELDS];
     int prof_width[NUM_PROFILE_REGS][MAX_FIELDS];
+    tb_counters counters;
+    // Action names as the ACT_WR descriptors placed so far set them. A case
+    // file may reuse a name for another index in a later build, so names
+    // resolve at each COMMIT from this map, not from the whole file.
+    int act_names[string];
+    // Overflow bank as written: slot words, and visibility bits at 2 * entry + gen
+    tb_rule ovf_slot[int];
+    int ovf_slot_state[int];
+    bit ovf_vis[int];
+    int ovf_vis_state[int];
 
     function new();
+      counters = new();
       reset();
     endfunction
 
@@ -1266,7 +1642,14 @@ package cla_tb_pkg;
       pending_actions.delete();
       pending_bad.delete();
       pending_errors.delete();
+      ovf_slot.delete();
+      ovf_slot_state.delete();
+      ovf_vis.delete();
+      ovf_vis_state.delete();
+      act_names.delete();
+      counters.reset();
       default_action = 0;
+      fail_counter = 0;
       fail_action = '0;
       for (int p = 0; p < NUM_PROFILE_REGS; p++)
       for (int f = 0; f < MAX_FIELDS; f++) begin
@@ -1292,6 +1675,56 @@ package cla_tb_pkg;
       else if (pending_bad.exists(index)) pending_bad.delete(index);
     endfunction
 
+    // OVF_WR that the engine executes; state is the ECC state it stores
+    function void write_ovf(int entry, bit write_a, tb_rule rule, bit write_b, bit gen, bit vis,
+                            int state);
+      if (write_a) begin
+        ovf_slot[entry] = (rule == null) ? null : rule.copy();
+        ovf_slot_state[entry] = state;
+      end
+      if (write_b) begin
+        ovf_vis[2*entry+gen] = vis;
+        ovf_vis_state[2*entry+gen] = state;
+      end
+    endfunction
+
+    function int ovf_state(int name, bit slot);
+      if (slot) return ovf_slot_state.exists(name) ? ovf_slot_state[name] : ECC_GOOD;
+      return ovf_vis_state.exists(name) ? ovf_vis_state[name] : ECC_GOOD;
+    endfunction
+
+    // Entries that keys of generation gen see. An uncorrectable entry fails
+    // every key of a generation in which it is visible, and an uncorrectable
+    // visibility bit counts as set.
+    function void ovf_snapshot(tb_epoch next, bit gen);
+      next.ovf_error = 1'b0;
+      next.ovf_error_entry = -1;
+      next.ovf_corrected = 1'b0;
+      for (int entry = 0; entry < tb_build::ovf_entries; entry++) begin
+        bit vis;
+        bit visible;
+        bit bad;
+        bit corrected;
+        vis = ovf_vis.exists(2 * entry + gen) && ovf_vis[2*entry+gen];
+        visible = vis || ovf_state(2 * entry + gen, 1'b0) == ECC_BAD;
+        bad = ovf_state(entry, 1'b1) == ECC_BAD || ovf_state(2 * entry, 1'b0) == ECC_BAD ||
+            ovf_state(2 * entry + 1, 1'b0) == ECC_BAD;
+        corrected = ovf_state(entry, 1'b1) == ECC_CORRECTED ||
+            ovf_state(2 * entry, 1'b0) == ECC_CORRECTED ||
+            ovf_state(2 * entry + 1, 1'b0) == ECC_CORRECTED;
+        if (bad && visible) begin
+          if (!next.ovf_error) next.ovf_error_entry = entry;
+          next.ovf_error = 1'b1;
+        end else if (vis) begin
+          if (corrected) next.ovf_corrected = 1'b1;
+          if (ovf_slot.exists(entry) && ovf_slot[entry] != null && ovf_slot[entry].valid) begin
+            next.ovf_rules.push_back(ovf_slot[entry].copy());
+            next.ovf_index.push_back(entry);
+          end
+        end
+      end
+    endfunction
+
     // A COMMIT starts the next epoch with the pending rule set and actions.
     // Names still unresolved take the index of the ACT_WR that named them.
     function int commit();
@@ -1300,7 +1733,9 @@ package cla_tb_pkg;
       foreach (pending_rules[i]) begin
         tb_rule rule;
         rule = pending_rules[i].copy();
-        if (rule.act_index < 0 && tb_text::act_by_name.exists(rule.act_name))
+        if (rule.act_index < 0 && act_names.exists(rule.act_name))
+          rule.act_index = act_names[rule.act_name];
+        else if (rule.act_index < 0 && tb_text::act_by_name.exists(rule.act_name))
           rule.act_index = tb_text::act_by_name[rule.act_name];
         if (rule.act_index < 0) begin
           $display("ERROR model: rule %0d names unknown action '%s'", rule.id, rule.act_name);
@@ -1311,6 +1746,7 @@ package cla_tb_pkg;
       next.actions = pending_actions;
       next.bad_action = pending_bad;
       foreach (pending_errors[i]) next.error_regions.push_back(pending_errors[i]);
+      ovf_snapshot(next, epochs.size() % 2 == 1);
       epochs.push_back(next);
       return epochs.size() - 1;
     endfunction
@@ -1329,40 +1765,70 @@ package cla_tb_pkg;
       return '0;
     endfunction
 
-    // Expected result word of a key in one epoch
-    function result_bits_t lookup(big_t hdr, bit [50:0] tuser, int epoch, output int rule_id);
+    static function bit better(tb_rule a, tb_rule b);
+      return a.prio < b.prio || (a.prio == b.prio && a.id < b.id);
+    endfunction
+
+    // Expected result word of a key in one epoch, with the hit field zero
+    function result_bits_t lookup_info(big_t hdr, bit [50:0] tuser, int epoch,
+                                       output lookup_info_t info);
       tb_epoch ep;
       field_t fields[MAX_FIELDS];
-      int best;
+      tb_rule winner;
+      int bank;
       bit error;
       int act;
       result_bits_t word;
       ep = epochs[epoch];
       extract(hdr, int'(tuser[2:0]), fields);
-      best = -1;
+      winner = null;
       foreach (ep.rules[i]) begin
         if (!ep.rules[i].covers(fields)) continue;
-        if (best < 0 || ep.rules[i].prio < ep.rules[best].prio ||
-            (ep.rules[i].prio == ep.rules[best].prio && ep.rules[i].id < ep.rules[best].id))
-          best = i;
+        if (winner == null || better(ep.rules[i], winner)) winner = ep.rules[i];
       end
-      error = 1'b0;
+
+      // The bank counts as one more tree after the last, so it wins only when strictly better
+      bank = -1;
+      foreach (ep.ovf_rules[i]) begin
+        if (!ep.ovf_rules[i].covers(fields)) continue;
+        if (bank < 0 || better(ep.ovf_rules[i], ep.ovf_rules[bank])) bank = i;
+      end
+      info.from_ovf = 1'b0;
+      if (bank >= 0 && (winner == null || better(ep.ovf_rules[bank], winner))) begin
+        winner = ep.ovf_rules[bank];
+        info.from_ovf = 1'b1;
+      end
+
+      error = ep.ovf_error;
       foreach (ep.error_regions[i]) if (ep.error_regions[i].covers(fields)) error = 1'b1;
-      act = (best >= 0) ? ep.rules[best].act_index : default_action;
+      act = (winner != null) ? winner.act_index : default_action;
       if (ep.bad_action.exists(act)) error = 1'b1;
+      info.search_error = error;
+      info.ovf_error = ep.ovf_error;
+      info.ovf_corrected = ep.ovf_corrected && !error;
       word = '0;
       word[2] = epoch[0];
       word[63:32] = tuser[50:19];
       if (error) begin
         word[1] = 1'b1;
         word[127:64] = fail_action;
-        rule_id = -3;
+        info.rule_id = -3;
+        info.counter = fail_counter;
       end else begin
-        word[0] = best >= 0;
-        word[23:8] = (best >= 0) ? ep.rules[best].id[15:0] : 16'd0;
+        word[0] = winner != null;
+        word[23:8] = (winner != null) ? winner.id[15:0] : 16'd0;
         word[127:64] = action_rec(ep, act);
-        rule_id = (best >= 0) ? ep.rules[best].id : -1;
+        info.rule_id = (winner != null) ? winner.id : -1;
+        info.counter = act;
       end
+      return word;
+    endfunction
+
+    function result_bits_t lookup(big_t hdr, bit [50:0] tuser, int epoch, output int rule_id);
+      lookup_info_t info;
+      result_bits_t word;
+      word = lookup_info(hdr, tuser, epoch, info);
+      rule_id = info.rule_id;
       return word;
     endfunction
   endclass
@@ -1378,16 +1844,23 @@ package cla_tb_pkg;
     int expect_rule;
   } sb_item_t;
 
+  localparam result_bits_t HIT_FIELD = {24'd0, {40{1'b1}}, 128'd0};
+
   class tb_scoreboard;
     tb_model model;
     sb_item_t pending[$];
     int last_epoch;
     int commits_done;  // COMMIT completions seen by the host
     int commits_rung;  // COMMIT descriptors behind a doorbell
+    longint reset_cycle;  // cycle number of the edge before edge 0
     longint checks;
     longint errors;
     longint results;
+    longint result_checks;
     longint keys;
+    longint from_ovf;
+    longint ovf_errors;
+    longint counter_errors;
     int max_errors_shown;
     bit latency_on;
     longint latency_min;
@@ -1418,6 +1891,11 @@ package cla_tb_pkg;
       end
     endfunction
 
+    // Copy of a key accepted in this cycle: the parity of its edge number
+    function int copy_of(longint cycle);
+      return int'((cycle - reset_cycle - 1) % 2);
+    endfunction
+
     function void key_accepted(big_t hdr, bit [50:0] tuser, longint cycle, int expect_rule);
       sb_item_t item;
       item.hdr = hdr;
@@ -1429,12 +1907,27 @@ package cla_tb_pkg;
       keys++;
     endfunction
 
+    // Counter reads whose completion is in and whose hits are all seen
+    function void settle_reads();
+      while (model.counters.open.size() > 0) begin
+        tb_ctr_read read;
+        string why;
+        read = model.counters.open[0];
+        if (!read.done) return;
+        if (pending.size() > 0 && pending[0].accept_cycle <= read.done_cycle) return;
+        why = model.counters.settle(read);
+        check(why == "", why);
+      end
+    endfunction
+
     function void result_seen(result_bits_t word, longint cycle);
       sb_item_t item;
       int low;
       int matched;
-      int rule_id;
+      lookup_info_t info;
+      lookup_info_t matched_info;
       result_bits_t expected;
+      result_bits_t compare;
       result_bits_t first_expected;
       results++;
       if (pending.size() == 0) begin
@@ -1452,17 +1945,23 @@ package cla_tb_pkg;
       low = (item.epoch_low > last_epoch) ? item.epoch_low : last_epoch;
       matched = -1;
       first_expected = '0;
+      result_checks++;
       for (int e = low; e <= commits_rung && e < model.epochs.size(); e++) begin
         if (e[0] != word[2]) continue;
-        expected = model.lookup(item.hdr, item.tuser, e, rule_id);
+        expected = model.lookup_info(item.hdr, item.tuser, e, info);
+        // The hit field, and the error bit of a counter error, are checked
+        // against the counter model below
+        compare = word & ~HIT_FIELD;
+        if (!expected[1]) compare[1] = 1'b0;
         if (matched == -1) first_expected = expected;
-        if (matched < 0 && expected == word) begin
+        if (matched < 0 && expected == compare) begin
           matched = e;
+          matched_info = info;
           if (item.expect_rule != -2)
-            check(item.expect_rule == rule_id, $sformatf(
+            check(item.expect_rule == info.rule_id, $sformatf(
                   "key %0d: model gives rule %0d where the case expects %0d",
                   results - 1,
-                  rule_id,
+                  info.rule_id,
                   item.expect_rule
                   ));
         end
@@ -1480,7 +1979,7 @@ package cla_tb_pkg;
         return;
       end
       check(matched >= 0, $sformatf(
-            "result %0d: seen %h expected %h (flow tag %h, profile %0d, epochs %0d..%0d)",
+            "result %0d: seen %h expected %h (hit field aside; flow tag %h, profile %0d, epochs %0d..%0d)",
             results - 1,
             word,
             first_expected,
@@ -1489,7 +1988,27 @@ package cla_tb_pkg;
             low,
             commits_rung
             ));
-      if (matched >= 0) last_epoch = matched;
+      if (matched < 0) return;
+      last_epoch = matched;
+      if (matched_info.from_ovf) from_ovf++;
+      if (matched_info.ovf_error) ovf_errors++;
+      if (word[1] && !matched_info.search_error) counter_errors++;
+      begin
+        string why;
+        int copy_sel;
+        copy_sel = copy_of(item.accept_cycle);
+        why = model.counters.hit(matched_info.counter, copy_sel, item.tuser[18:3], word[167:128],
+                                 word[1], matched_info.search_error);
+        check(why == "", $sformatf(
+              "result %0d (flow tag %h, counter %0d copy %s): %s",
+              results - 1,
+              item.tuser[50:19],
+              matched_info.counter,
+              copy_sel == 0 ? "A" : "B",
+              why
+              ));
+      end
+      settle_reads();
     endfunction
   endclass
 

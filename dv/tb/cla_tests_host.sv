@@ -71,6 +71,8 @@ function automatic int host_width(int table_code);
     4: return slot_prio_offset() + 46;
     5: return BUCKET_STAGES;
     6: return 64;
+    7: return slot_prio_offset() + 48;
+    8: return 88;
     default: return 0;
   endcase
 endfunction
@@ -216,7 +218,7 @@ endtask
 
 // twelve_rule in generation 1, then the same table in generation 0 and C
 // back to 0, so that later COMMITs may flip freely
-task automatic host_twelve_both(ref tb_rule rules[$], ref tb_desc descs[$]);
+task automatic host_twelve_both(output tb_rule rules[$], output tb_desc descs[$]);
   tb_desc gen0[$];
   tb_desc commit;
   load_files({typed_dir, "/twelve_rule.rules"}, {typed_dir, "/twelve_rule.desc"}, rules, descs);
@@ -264,7 +266,7 @@ always @(posedge clk) begin
       len   = host_aw_len.pop_front();
       first = host_w_first.pop_front();
       if (host_gap_on && len == 0 && addr >= cpl_base && addr < cpl_base + 16 * cpl_size &&
-          int'(first[23:16]) != OPC_COMMIT) begin
+          int'(first[23:16]) != OPC_COMMIT && int'(first[23:16]) != OPC_CTR_RD) begin
         if (host_gap_count > 0 && tb_env::cycle - host_gap_last > host_gap_max)
           host_gap_max = tb_env::cycle - host_gap_last;
         host_gap_last = tb_env::cycle;
@@ -290,6 +292,7 @@ task automatic test_host_opcodes();
   tb_desc root;
   tb_desc root0;
   tb_desc action;
+  tb_desc ovf;
   bit [511:0] zero;
   bit [31:0] data;
   bit [1023:0] block;
@@ -385,25 +388,29 @@ task automatic test_host_opcodes();
                    "ROOT generation 0 after COMMIT");
   host_expect_word(3, tree_c, 1'b1, 0, 0, host_expected(root, 3), "ROOT generation 1 kept");
 
-  // Units not built: NOT_BUILT, no halt, no readback block
-  u_mem.write_block(host_rdbk_addr, HOST_FILL, 64);
+  // Overflow entry and counter pair. Generation 0 is the writable one now.
+  if (OVF_ENTRIES > 3) begin
+    bit [511:0] want;
+    ovf = host_parse("OVF_WR tree=0 index=3 id=5 prio=1 DP=80 act=1 vis=0x1 gen=0");
+    ring_submit(ovf);
+    ring_wait_idle();
+    ovf.build_data();
+    want = ovf.data_a;
+    want[host_width(TBL_SLOT)] = 1'b1;
+    host_expect_word(TBL_OVF, 0, 1'b0, 0, 3, want, "OVF entry with generation 0 visible");
+    host_expect_word(TBL_OVF, 0, 1'b0, 0, 2, zero, "OVF entry next to it");
+  end
+  host_expect_word(TBL_COUNTER, 0, 1'b0, 0, 2, zero, "COUNTER copy A");
+  host_expect_word(TBL_COUNTER, 0, 1'b0, 1, 'h1fff, zero, "COUNTER copy B");
   earlier = cpl_log.size();
-  ring_submit(host_parse("OVF_WR tree=0 index=3 id=5 prio=1 DP=80 act=1 vis=0x1 gen=0"));
   ring_submit(host_parse("CTR_RD ctr=0x0002 clear=1"));
-  ring_submit(host_parse($sformatf("TBL_RD table=OVF tree=0 index=3 addr=0x%0h", host_rdbk_addr)));
-  ring_submit(host_parse($sformatf("TBL_RD table=COUNTER index=2 addr=0x%0h", host_rdbk_addr)));
   ring_submit(host_parse("NOP"));
   ring_wait_idle();
-  check(cpl_log.size() == earlier + 5, $sformatf("%0d completions for 5 descriptors",
+  check(cpl_log.size() == earlier + 2, $sformatf("%0d completions for 2 descriptors",
                                                cpl_log.size() - earlier));
-  for (int i = earlier; i < cpl_log.size(); i++)
-    check(cpl_log[i][127:32] == '0, $sformatf("completion %h has bits above status", cpl_log[i]));
-  block = u_mem.read_block(host_rdbk_addr, 64);
-  check(block[511:0] == HOST_FILL[511:0], "a NOT_BUILT TBL_RD wrote the readback block");
   csr_read(CSR_STATUS, data);
-  check(!data[1], $sformatf("STATUS %h: NOT_BUILT halted the ring", data));
-  csr_expect(CSR_INT_STATUS, 32'h1, 32'h0, "INT_STATUS.HALT after NOT_BUILT");
-  csr_expect(CSR_ERR_LOG_STATUS, 32'h1f, 32'h0, "error log after NOT_BUILT");
+  check(!data[1], $sformatf("STATUS %h: halted after the overflow and counter operations", data));
+  csr_expect(CSR_ERR_LOG_STATUS, 32'h1f, 32'h0, "error log after the overflow and counter operations");
   host_gen_expect(1'b1, "end");
 endtask
 
@@ -1000,6 +1007,7 @@ task automatic test_host_write_rate();
   tb_desc descs[$];
   int share;
   int blocks;
+  int ctr_reads;
   bit feeding;
   longint stream_start;
   longint keys_start;
@@ -1007,6 +1015,7 @@ task automatic test_host_write_rate();
 
   if (!$value$plusargs("UPD_SHARE=%d", share)) share = 32;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 200;
+  if (!$value$plusargs("CTR_READS=%d", ctr_reads)) ctr_reads = 1;
   start_up();
   host_twelve_both(rules, descs);
   csr_write(CSR_UPD_SHARE, share);
@@ -1048,6 +1057,10 @@ task automatic test_host_write_rate();
       endcase
       if (i == 4) ring_doorbell();
     end
+
+    // Counter reads in the mix, on the counter of misses. They are not table
+    // writes, so their completions are left out of the gaps.
+    for (int i = 0; i < ctr_reads; i++) ring_submit(ctr_read_desc(0, b % 2 == 0));
     ring_submit(host_parse("COMMIT"));
     ring_doorbell();
   end

@@ -573,10 +573,7 @@ task automatic malformed_case(malformed_t item);
       for (int f = 0; f < NUM_FIELDS; f++) if (field_name(f) == "DP") region.op_a[f] = 1001;
     model.pending_errors.push_back(region);
   end
-  if (item.inject != 0) begin
-    csr_write(CSR_ECC_INJECT, item.inject);
-    inject_pending = 1'b1;
-  end
+  if (item.inject != 0) arm_inject(item.inject);
   check(tb_text::read_rules({typed_dir, "/four_rule.rules"}, four), "four_rule.rules");
   foreach (item.lines[i]) begin
     if (item.lines[i] == "four_rule") begin

@@ -1,0 +1,1445 @@
+// Error correction, error log and scrubber tests, included by cla_tb
+
+localparam bit [63:0] ECC_RDBK_ADDR = 64'h0000_0003_0000_0000;
+localparam int ECC_HIT_ACTION = 'h40;
+localparam int ECC_MISS_ACTION = 'h41;
+localparam int ECC_FAR_ACTION = 'h42;
+localparam int ECC_BUCKET = 5;
+
+// Words the tests break, one per table kind; OVF_VIS is the visibility bit
+// of an overflow entry, which reports as table OVF
+typedef enum int {
+  EW_NODE,
+  EW_BASE,
+  EW_LEAF,
+  EW_ROOT,
+  EW_SLOT,
+  EW_VIS,
+  EW_ACTION,
+  EW_OVF,
+  EW_OVF_VIS,
+  EW_COUNTER
+} ecc_word_e;
+
+typedef struct {
+  int code;
+  int tree;
+  int table_code;
+  int stage;
+  int gen;
+  int index;
+  int syndrome;
+  bit [63:0] raw;
+} ecc_entry_t;
+
+// Expected location; -1 leaves a field unchecked
+typedef struct {
+  int table_code;
+  int tree;
+  int stage;
+  int gen;
+  int index;
+  int syndrome;
+} ecc_loc_t;
+
+ecc_entry_t ecc_log[$];
+bit ecc_log_overflow;
+
+// ---------------------------------------------------------------------------
+// Code and word sizes, from the error correction code page
+// ---------------------------------------------------------------------------
+function automatic int ecc_hamming_bits(int data_bits);
+  int r;
+  r = 0;
+  while ((1 << r) < data_bits + r + 1) r++;
+  return r;
+endfunction
+
+function automatic int ecc_position(int data_bit);
+  int code;
+  int count;
+  code  = 2;
+  count = -1;
+  while (count < data_bit) begin
+    code++;
+    if ((code & (code - 1)) != 0) count++;
+  end
+  return code;
+endfunction
+
+// Syndrome of segment 0 after ECC_INJECT flips stored bit 0 (1) or stored
+// bits 0 and 1 (2) of a word with data_bits data bits
+function automatic int ecc_syndrome(int data_bits, int inject);
+  int k;
+  int r;
+  int hamming;
+  int parity;
+  k = data_bits > 64 ? 64 : data_bits;
+  r = ecc_hamming_bits(k);
+  hamming = 0;
+  parity = 0;
+  for (int s = 0; s < inject; s++) begin
+    if (s < k) hamming ^= ecc_position(s);
+    else if (s - data_bits < r) hamming ^= 1 << (s - data_bits);
+    parity ^= 1;
+  end
+  return hamming | (parity << r);
+endfunction
+
+function automatic int ecc_table_of(ecc_word_e word);
+  case (word)
+    EW_NODE: return TBL_NODE;
+    EW_BASE: return TBL_BASE;
+    EW_LEAF: return TBL_LEAF;
+    EW_ROOT: return TBL_ROOT;
+    EW_SLOT: return TBL_SLOT;
+    EW_VIS: return TBL_VIS;
+    EW_ACTION: return TBL_ACTION;
+    EW_COUNTER: return TBL_COUNTER;
+    default: return TBL_OVF;
+  endcase
+endfunction
+
+function automatic int ecc_data_bits(ecc_word_e word);
+  case (word)
+    EW_NODE: return 27 + 3 * FIELD_MAX_W;
+    EW_BASE: return 30;
+    EW_LEAF: return 32;
+    EW_ROOT: return 20;
+    EW_SLOT, EW_OVF: return slot_prio_offset() + 46;
+    EW_VIS: return BUCKET_STAGES;
+    EW_ACTION: return 64;
+    EW_OVF_VIS: return 1;
+    default: return 88;
+  endcase
+endfunction
+
+// Readback width of a table, the overflow entry with both visibility bits
+function automatic int ecc_readback_bits(int table_code);
+  case (table_code)
+    TBL_NODE: return 27 + 3 * FIELD_MAX_W;
+    TBL_BASE: return 30;
+    TBL_LEAF: return 32;
+    TBL_ROOT: return 20;
+    TBL_SLOT: return slot_prio_offset() + 46;
+    TBL_VIS: return BUCKET_STAGES;
+    TBL_ACTION: return 64;
+    TBL_OVF: return slot_prio_offset() + 48;
+    default: return 88;
+  endcase
+endfunction
+
+function automatic string ecc_word_name(ecc_word_e word);
+  return word.name();
+endfunction
+
+function automatic ecc_loc_t ecc_loc(int table_code, int tree, int stage, int gen, int index,
+                                     int syndrome);
+  ecc_loc_t loc;
+  loc.table_code = table_code;
+  loc.tree = tree;
+  loc.stage = stage;
+  loc.gen = gen;
+  loc.index = index;
+  loc.syndrome = syndrome;
+  return loc;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Registers and the error log
+// ---------------------------------------------------------------------------
+function automatic ecc_entry_t ecc_decode(bit [63:0] raw);
+  ecc_entry_t entry;
+  entry.raw = raw;
+  entry.code = int'(raw[7:0]);
+  entry.tree = int'(raw[11:8]);
+  entry.table_code = int'(raw[15:12]);
+  entry.stage = int'(raw[20:16]);
+  entry.gen = int'(raw[21]);
+  entry.index = int'(raw[39:24]);
+  entry.syndrome = int'(raw[63:56]);
+  return entry;
+endfunction
+
+// Moves every entry the log holds into ecc_log and clears OVERFLOW
+task automatic ecc_log_pull();
+  bit [31:0] status;
+  bit [31:0] low;
+  bit [31:0] high;
+  csr_read(CSR_ERR_LOG_STATUS, status);
+  if (status[31]) begin
+    ecc_log_overflow = 1'b1;
+    csr_write(CSR_ERR_LOG_STATUS, 32'h8000_0000);
+  end
+  for (int i = 0; i < int'(status[4:0]); i++) begin
+    csr_read(CSR_ERR_LOG_LO, low);
+    csr_read(CSR_ERR_LOG_HI, high);
+    ecc_log.push_back(ecc_decode({high, low}));
+  end
+endtask
+
+function automatic bit ecc_entry_is(ecc_entry_t entry, int code, ecc_loc_t loc);
+  return entry.code == code && entry.table_code == loc.table_code &&
+      (loc.tree < 0 || entry.tree == loc.tree) && (loc.stage < 0 || entry.stage == loc.stage) &&
+      (loc.gen < 0 || entry.gen == loc.gen) && (loc.index < 0 || entry.index == loc.index) &&
+      (loc.syndrome < 0 || entry.syndrome == loc.syndrome);
+endfunction
+
+function automatic string ecc_entry_text(ecc_entry_t entry);
+  return $sformatf(
+      "%016h (code %02h tree %0d table %0d stage %0d gen %0d index %0d syndrome %02h)",
+      entry.raw,
+      entry.code,
+      entry.tree,
+      entry.table_code,
+      entry.stage,
+      entry.gen,
+      entry.index,
+      entry.syndrome
+  );
+endfunction
+
+function automatic string ecc_loc_text(int code, ecc_loc_t loc);
+  return $sformatf(
+      "code %02h tree %0d table %0d stage %0d gen %0d index %0d syndrome %02h",
+      code,
+      loc.tree,
+      loc.table_code,
+      loc.stage,
+      loc.gen,
+      loc.index,
+      loc.syndrome
+  );
+endfunction
+
+// Number of pulled entries with this code and location
+function automatic int ecc_log_count(int code, ecc_loc_t loc);
+  int count;
+  count = 0;
+  foreach (ecc_log[i]) if (ecc_entry_is(ecc_log[i], code, loc)) count++;
+  return count;
+endfunction
+
+task automatic ecc_expect_count(bit [11:0] addr, int expected, string what);
+  bit [31:0] value;
+  csr_read(addr, value);
+  check(int'(value) == expected, $sformatf(
+        "%s: CSR 0x%03h reads %0d, expected %0d", what, addr, value, expected));
+endtask
+
+// Clears every ECC count and the interrupt bits
+task automatic ecc_clear_counts();
+  csr_write(CSR_ECC_CORR_CNT, 0);
+  csr_write(CSR_ECC_UNCORR_CNT, 0);
+  for (int k = 0; k <= TBL_COUNTER; k++) begin
+    csr_write(CSR_ECC_CORR_T + 12'(8 * k), 0);
+    csr_write(CSR_ECC_UNCORR_T + 12'(8 * k), 0);
+  end
+  csr_write(CSR_INT_STATUS, 32'h7f);
+endtask
+
+// Per-table counts: table_code counts corrected and uncorrectable, every other table zero
+task automatic ecc_expect_tables(int table_code, int corrected, int uncorrectable, string what);
+  for (int k = 0; k <= TBL_COUNTER; k++) begin
+    ecc_expect_count(CSR_ECC_CORR_T + 12'(8 * k), k == table_code ? corrected : 0, $sformatf(
+                     "%s: ECC_CORR_T[%0d]", what, k));
+    ecc_expect_count(CSR_ECC_UNCORR_T + 12'(8 * k), k == table_code ? uncorrectable : 0, $sformatf(
+                     "%s: ECC_UNCORR_T[%0d]", what, k));
+  end
+endtask
+
+// One TBL_RD through the ring, returning the data and the ECC flags
+task automatic ecc_tbl_read(input int table_code, input int tree, input bit gen, input int stage,
+                            input int index, output bit [511:0] data, output bit [1:0] flags);
+  tb_desc read;
+  bit [1023:0] block;
+  int earlier;
+  read = new();
+  read.opcode = OPC_TBL_RD;
+  read.table_code = table_code;
+  read.tree = tree;
+  read.gen = gen;
+  read.stage = stage;
+  read.index = index;
+  read.rdbk_addr = ECC_RDBK_ADDR;
+  u_mem.write_block(ECC_RDBK_ADDR, {16{64'hdead_beef_0bad_f00d}}, 64);
+  earlier = cpl_log.size();
+  ring_submit(read);
+  ring_wait_idle();
+  block = u_mem.read_block(ECC_RDBK_ADDR, 64);
+  data  = block[511:0];
+  flags = 2'b00;
+  check(cpl_log.size() == earlier + 1, $sformatf(
+        "TBL_RD table %0d index %0d: %0d completions", table_code, index, cpl_log.size() - earlier
+        ));
+  if (cpl_log.size() > earlier) flags = cpl_log[earlier][33:32];
+endtask
+
+function automatic bit [511:0] ecc_cut(bit [511:0] word, int bits);
+  for (int b = bits; b < 512; b++) word[b] = 1'b0;
+  return word;
+endfunction
+
+// A TBL_RD that must return data with the given flags (uncorrectable words
+// have undefined data)
+task automatic ecc_expect_read(int table_code, int tree, bit gen, int stage, int index,
+                               bit [511:0] expected, bit [1:0] flags_expected, string what);
+  bit [511:0] data;
+  bit [  1:0] flags;
+  ecc_tbl_read(table_code, tree, gen, stage, index, data, flags);
+  check(flags == flags_expected, $sformatf(
+        "%s: TBL_RD table %0d index %0d flags uncorrectable,corrected = %b, expected %b",
+        what,
+        table_code,
+        index,
+        flags,
+        flags_expected
+        ));
+  if (!flags_expected[1])
+    check(ecc_cut(data, ecc_readback_bits(table_code)) == ecc_cut(
+          expected, ecc_readback_bits(table_code)), $sformatf(
+          "%s: TBL_RD table %0d index %0d reads %h, expected %h",
+          what,
+          table_code,
+          index,
+          ecc_cut(
+              data, ecc_readback_bits(table_code)
+          ),
+          ecc_cut(
+              expected, ecc_readback_bits(table_code)
+          )
+          ));
+endtask
+
+// Runs the scrubber until SCRUB_PASS shows a completed pass, pulling the log
+// as it goes; returns the cycles taken
+task automatic ecc_scrub_pass(input int interval, input longint bound, input string what,
+                              output longint cycles);
+  bit [31:0] passes;
+  longint start;
+  csr_write(CSR_SCRUB_PASS, 0);
+  csr_write(CSR_SCRUB_CTRL, {16'(interval), 15'd0, 1'b1});
+  start  = tb_env::cycle;
+  passes = 0;
+  while (passes == 0 && tb_env::cycle - start <= bound) begin
+    for (int i = 0; i < 8 && passes == 0; i++) begin
+      repeat (32) @(posedge clk);
+      csr_read(CSR_SCRUB_PASS, passes);
+    end
+    ecc_log_pull();
+  end
+  csr_write(CSR_SCRUB_CTRL, 0);
+  cycles = tb_env::cycle - start;
+  check(passes != 0, $sformatf("%s: no scrub pass completed in %0d cycles", what, bound));
+  $display("%s: scrub pass in %0d cycles (bound %0d)", what, cycles, bound);
+endtask
+
+// Words of one scrub pass over the build, per the scrubbing section
+function automatic longint ecc_pass_words();
+  longint words;
+  int nodes;
+  nodes = 0;
+  for (int level = 0; level < NODE_STAGES; level++) nodes += spec_level_depth(NODE_STAGES, level);
+  words = longint'(NUM_TREES) * (3 * nodes + LEAF_COUNT + 2);
+  words += longint'(NUM_TREES) * BUCKETS * (BUCKET_STAGES + 2);
+  words += ACTION_COUNT + 2 * COUNTER_COUNT + 3 * OVF_ENTRIES;
+  return words;
+endfunction
+
+// ---------------------------------------------------------------------------
+// The table most tests use: tree 0, root node 0:0 cutting DP at 1000 into
+// leaf 9 (slots 0 and 1 of bucket 5) and leaf 10 (slot 1 only), and
+// overflow entry 3 for DP 40000-50000
+// ---------------------------------------------------------------------------
+function automatic string ecc_line(ecc_word_e word, bit gen = 1'b1);
+  case (word)
+    EW_NODE: return "NODE_WR tree=0 level=0 index=0 cut=DP:1000 child=L,L";
+    EW_BASE: return $sformatf("NODE_WR tree=0 level=0 index=0 lbase=9 gen=%0d", gen);
+    EW_LEAF: return "LEAF_WR tree=0 index=9 bucket=5 mask=0x3";
+    EW_ROOT: return $sformatf("ROOT_WR tree=0 root=0:0 gen=%0d", gen);
+    EW_SLOT: return "RULE_WR tree=0 stage=0 bucket=5 id=1 prio=1 DP=0-1000 act=0x40";
+    EW_VIS: return $sformatf("RULE_WR tree=0 stage=0 bucket=5 vis=0x3 gen=%0d", gen);
+    EW_ACTION: return "ACT_WR index=0x40 rec=0x00ecc000c0de0040";
+    EW_OVF: return "OVF_WR index=3 id=3 prio=3 DP=40000-50000 act=0x40";
+    EW_OVF_VIS: return $sformatf("OVF_WR index=3 vis=1 gen=%0d", gen);
+    default: return "CTR_RD ctr=0x40 clear=1";
+  endcase
+endfunction
+
+function automatic bit ecc_word_built(ecc_word_e word);
+  return OVF_ENTRIES > 3 || (word != EW_OVF && word != EW_OVF_VIS);
+endfunction
+
+function automatic void ecc_rules(ref tb_rule rules[$]);
+  tb_rule rule;
+  rules.delete();
+  rule = new();
+  rule.id = 1;
+  rule.prio = 1;
+  rule.act_index = ECC_HIT_ACTION;
+  rules.push_back(rule);
+  rule = new();
+  rule.id = 2;
+  rule.prio = 2;
+  rule.act_index = ECC_FAR_ACTION;
+  rules.push_back(rule);
+  for (int f = 0; f < NUM_FIELDS; f++) begin
+    if (field_name(f) != "DP") continue;
+    rules[0].op_a[f] = 0;
+    rules[0].op_b[f] = 1000;
+    rules[1].op_a[f] = 800;
+    rules[1].op_b[f] = 30000;
+  end
+endfunction
+
+// Submits one line, with ECC_INJECT armed for it when inject is nonzero
+task automatic ecc_submit(string line, int inject);
+  if (inject != 0) begin
+    ring_wait_idle();
+    arm_inject(inject);
+  end
+  submit_text(line);
+  if (inject != 0) ring_wait_idle();
+endtask
+
+// Loads the table in generation 1 with one word stored with ECC_INJECT =
+// inject (none for EW_COUNTER, whose CTR_RD follows the COMMIT)
+task automatic ecc_load(ecc_word_e target, int inject, ref tb_rule rules[$]);
+  ecc_word_e order[$];
+  order = '{EW_ACTION, EW_SLOT, EW_VIS, EW_LEAF, EW_NODE, EW_BASE, EW_OVF, EW_OVF_VIS, EW_ROOT};
+  ecc_rules(rules);
+  model.set_rules(rules);
+  set_default_action(ECC_MISS_ACTION);
+  submit_text("ACT_WR index=0x41 rec=0x00ecc000c0de0041");
+  submit_text("ACT_WR index=0x42 rec=0x00ecc000c0de0042");
+  submit_text("RULE_WR tree=0 stage=1 bucket=5 id=2 prio=2 DP=800-30000 act=0x42");
+  submit_text("LEAF_WR tree=0 index=10 bucket=5 mask=0x2");
+  foreach (order[i])
+    if (ecc_word_built(order[i])) ecc_submit(ecc_line(order[i]), order[i] == target ? inject : 0);
+  submit_text("COMMIT");
+  ring_wait_idle();
+  if (target == EW_COUNTER) ecc_submit(ecc_line(EW_COUNTER), inject);
+endtask
+
+function automatic key_item_t ecc_key(int dp, int gap = 0);
+  key_item_t item;
+  tb_rule none[$];
+  item = random_key(none, 0, 1'b0);
+  for (int f = 0; f < NUM_FIELDS; f++)
+  if (field_name(f) == "DP") item.hdr[key_offset(f)+:16] = 16'(dp);
+  item.gap = gap;
+  return item;
+endfunction
+
+// Does a key with this DP read the word? Overflow words are read by every
+// key once visible; the counter is read by the hits on 0x40.
+function automatic bit ecc_reads(ecc_word_e word, int dp);
+  case (word)
+    EW_LEAF, EW_SLOT: return dp <= 1000;
+    EW_ACTION, EW_COUNTER: return dp <= 1000 || (dp >= 40000 && dp <= 50000 && OVF_ENTRIES > 3);
+    default: return 1'b1;
+  endcase
+endfunction
+
+// Expected location of the broken word as a lookup reports it
+function automatic ecc_loc_t ecc_lookup_loc(ecc_word_e word, int inject, int copy_sel = -1);
+  int syndrome;
+  syndrome = ecc_syndrome(ecc_data_bits(word), inject);
+  case (word)
+    EW_NODE: return ecc_loc(TBL_NODE, 0, 0, -1, 0, syndrome);
+    EW_BASE: return ecc_loc(TBL_BASE, 0, 0, 1, 0, syndrome);
+    EW_LEAF: return ecc_loc(TBL_LEAF, 0, -1, -1, 9, syndrome);
+    EW_ROOT: return ecc_loc(TBL_ROOT, 0, -1, 1, -1, syndrome);
+    EW_SLOT: return ecc_loc(TBL_SLOT, 0, 0, -1, ECC_BUCKET, syndrome);
+    EW_VIS: return ecc_loc(TBL_VIS, 0, -1, 1, ECC_BUCKET, syndrome);
+    EW_ACTION: return ecc_loc(TBL_ACTION, -1, -1, -1, ECC_HIT_ACTION, syndrome);
+    EW_OVF: return ecc_loc(TBL_OVF, NUM_TREES, -1, -1, 3, syndrome);
+    EW_OVF_VIS: return ecc_loc(TBL_OVF, NUM_TREES, -1, 1, 3, syndrome);
+    default: return ecc_loc(TBL_COUNTER, -1, copy_sel, -1, ECC_HIT_ACTION, syndrome);
+  endcase
+endfunction
+
+// Ten keys 21 cycles apart, so that consecutive keys alternate counter copies:
+// six that read every word of the table and four that take leaf 10
+task automatic ecc_push_probe_keys(ref int dps[$]);
+  dps = '{17, 1000, 5000, 600, 29999, 2, 1001, 999, 12000, 300};
+  foreach (dps[i]) u_parser.push(ecc_key(dps[i], 20));
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_lookup_single: a single-bit error in each table kind, met by lookups
+// ---------------------------------------------------------------------------
+task automatic ecc_single_case(ecc_word_e word);
+  tb_rule rules[$];
+  int dps[$];
+  int readers;
+  int expected;
+  int entries;
+  ecc_loc_t loc;
+  string what;
+  what = $sformatf("single %s", ecc_word_name(word));
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  ecc_load(word, 1, rules);
+  ecc_log_pull();
+  check(ecc_log.size() == 0, $sformatf("%s: %0d log entries before the keys", what, ecc_log.size()
+        ));
+  ecc_clear_counts();
+
+  ecc_push_probe_keys(dps);
+  wait_drain();
+  readers = 0;
+  foreach (dps[i]) if (ecc_reads(word, dps[i])) readers++;
+
+  // A lookup writes a counter back corrected, so only the first hit of each copy sees the error
+  expected = (word == EW_COUNTER) ? 2 : readers;
+  entries  = expected > 8 ? 8 : expected;
+  ecc_log_pull();
+  ecc_expect_count(CSR_ECC_CORR_CNT, expected, {what, ": ECC_CORR_CNT"});
+  ecc_expect_count(CSR_ECC_UNCORR_CNT, 0, {what, ": ECC_UNCORR_CNT"});
+  ecc_expect_tables(ecc_table_of(word), expected, 0, what);
+  csr_expect(CSR_INT_STATUS, 32'h4c, 32'h44, {what, ": INT_STATUS ECC_CORR and LOG"});
+  check(ecc_log.size() == entries, $sformatf(
+        "%s: %0d log entries, expected %0d", what, ecc_log.size(), entries));
+  check(ecc_log_overflow == (expected > 8), $sformatf(
+        "%s: log OVERFLOW %0d with %0d corrected lookups", what, ecc_log_overflow, expected));
+  foreach (ecc_log[i]) begin
+    loc = ecc_lookup_loc(word, 1);
+    check(ecc_entry_is(ecc_log[i], LOGC_LOOKUP_CORR, loc), $sformatf(
+          "%s: log entry %s, expected %s",
+          what,
+          ecc_entry_text(
+              ecc_log[i]
+          ),
+          ecc_loc_text(
+              LOGC_LOOKUP_CORR, loc
+          )
+          ));
+  end
+  if (word == EW_COUNTER) begin
+    check(ecc_log_count(LOGC_LOOKUP_CORR, ecc_lookup_loc(word, 1, 0)) == 1 && ecc_log_count(
+          LOGC_LOOKUP_CORR, ecc_lookup_loc(word, 1, 1)) == 1, $sformatf(
+          "%s: expected one entry for copy A and one for copy B", what));
+  end
+  $display("ecc_lookup_single: %s, %0d corrected lookups, %0d log entries", ecc_word_name(word),
+           expected, ecc_log.size());
+endtask
+
+task automatic test_ecc_lookup_single();
+  for (int w = EW_NODE; w <= EW_COUNTER; w++)
+    if (ecc_word_built(ecc_word_e'(w))) ecc_single_case(ecc_word_e'(w));
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_lookup_double: an uncorrectable word in each table kind, met by lookups
+// ---------------------------------------------------------------------------
+task automatic ecc_double_case(ecc_word_e word);
+  tb_rule rules[$];
+  tb_rule region;
+  int dps[$];
+  int readers;
+  int expected;
+  int code;
+  ecc_loc_t loc;
+  string what;
+  what = $sformatf("double %s", ecc_word_name(word));
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+
+  // Tree words fail the keys that read them; actions, overflow entries and
+  // counters the model follows from ECC_INJECT itself
+  if (word <= EW_VIS) begin
+    region = new();
+    if (word == EW_LEAF || word == EW_SLOT)
+      for (int f = 0; f < NUM_FIELDS; f++) if (field_name(f) == "DP") region.op_b[f] = 1000;
+    model.pending_errors.push_back(region);
+  end
+  ecc_load(word, 2, rules);
+  ecc_log_pull();
+  check(ecc_log.size() == 0, $sformatf("%s: %0d log entries before the keys", what, ecc_log.size()
+        ));
+  ecc_clear_counts();
+
+  ecc_push_probe_keys(dps);
+  wait_drain();
+  readers = 0;
+  foreach (dps[i]) if (ecc_reads(word, dps[i])) readers++;
+  expected = (word == EW_COUNTER) ? 2 : readers;
+  code = (word == EW_ACTION) ? LOGC_ACTION_ECC : (word == EW_COUNTER) ? LOGC_COUNTER_ECC :
+      LOGC_LOOKUP_ECC;
+  ecc_log_pull();
+  ecc_expect_count(CSR_ECC_CORR_CNT, 0, {what, ": ECC_CORR_CNT"});
+  ecc_expect_count(CSR_ECC_UNCORR_CNT, expected, {what, ": ECC_UNCORR_CNT"});
+  ecc_expect_tables(ecc_table_of(word), 0, expected, what);
+  csr_expect(CSR_INT_STATUS, 32'h4c, 32'h48, {what, ": INT_STATUS ECC_UNCORR and LOG"});
+  check(ecc_log.size() == expected && !ecc_log_overflow, $sformatf(
+        "%s: %0d log entries (overflow %0d), expected %0d",
+        what,
+        ecc_log.size(),
+        ecc_log_overflow,
+        expected
+        ));
+  loc = ecc_lookup_loc(word, 2);
+  foreach (ecc_log[i])
+    check(ecc_entry_is(ecc_log[i], code, loc), $sformatf(
+          "%s: log entry %s, expected %s", what, ecc_entry_text(ecc_log[i]), ecc_loc_text(code, loc)
+          ));
+  if (word == EW_COUNTER)
+    check(ecc_log_count(code, ecc_lookup_loc(word, 2, 0)) == 1 && ecc_log_count(
+          code, ecc_lookup_loc(word, 2, 1)) == 1, $sformatf(
+          "%s: expected one entry for copy A and one for copy B", what));
+  model.pending_errors.delete();
+  $display("ecc_lookup_double: %s, %0d failed lookups", ecc_word_name(word), expected);
+endtask
+
+task automatic test_ecc_lookup_double();
+  for (int w = EW_NODE; w <= EW_COUNTER; w++)
+    if (ecc_word_built(ecc_word_e'(w))) ecc_double_case(ecc_word_e'(w));
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_scrub_words: the scrubber corrects single-bit errors and leaves
+// uncorrectable words for the host, in words that no key reads
+// ---------------------------------------------------------------------------
+typedef struct {
+  ecc_word_e word;
+  int inject;
+  string line;
+  string repair;
+  int table_code;
+  int tree;
+  bit gen;
+  int stage;
+  int index;
+  ecc_loc_t loc;
+} ecc_scrub_item_t;
+
+function automatic ecc_scrub_item_t ecc_scrub_item(ecc_word_e word, int inject, string line,
+                                                   int tree, bit gen, int stage, int index,
+                                                   ecc_loc_t loc);
+  ecc_scrub_item_t item;
+  item.word = word;
+  item.inject = inject;
+  item.line = line;
+  item.repair = line;
+  item.table_code = ecc_table_of(word);
+  item.tree = tree;
+  item.gen = gen;
+  item.stage = stage;
+  item.index = index;
+  item.loc = loc;
+  return item;
+endfunction
+
+// Stored data of a write line, as a readback of its table shows it
+function automatic bit [511:0] ecc_line_data(string line, int table_code);
+  tb_desc desc;
+  bit [511:0] word;
+  desc = tb_text::parse_desc(line, "ecc test");
+  if (desc == null) return '0;
+  desc.build_data();
+  if (table_code == TBL_BASE || table_code == TBL_ROOT || table_code == TBL_VIS)
+    word = 512'(desc.data_b);
+  else word = desc.data_a;
+  return ecc_cut(word, ecc_readback_bits(table_code));
+endfunction
+
+task automatic test_ecc_scrub_words();
+  ecc_scrub_item_t items[$];
+  ecc_scrub_item_t late[$];
+  int last_tree;
+  int last_stage;
+  longint cycles;
+  longint bound;
+  int corrected[int];
+  int uncorrectable[int];
+  int extra;
+
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  last_tree = NUM_TREES - 1;
+  last_stage = BUCKET_STAGES - 1;
+
+  // Single-bit errors, per-generation words in generation 1
+  items.push_back(ecc_scrub_item(
+                  EW_NODE,
+                  1,
+                  "NODE_WR tree=0 level=1 index=3 cut=DP:77 child=L,L",
+                  0,
+                  0,
+                  1,
+                  3,
+                  ecc_loc(
+                      TBL_NODE, 0, 1, -1, 3, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_BASE,
+                  1,
+                  "NODE_WR tree=0 level=2 index=4 lbase=0x123 gen=1",
+                  0,
+                  1,
+                  2,
+                  4,
+                  ecc_loc(
+                      TBL_BASE, 0, 2, 1, 4, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_LEAF,
+                  1,
+                  "LEAF_WR tree=0 index=0x155 bucket=7 mask=0x1",
+                  0,
+                  0,
+                  0,
+                  'h155,
+                  ecc_loc(
+                      TBL_LEAF, 0, -1, -1, 'h155, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_ROOT,
+                  1,
+                  $sformatf(
+                      "ROOT_WR tree=%0d root=leaf:0x44 gen=1", last_tree
+                  ),
+                  last_tree,
+                  1,
+                  0,
+                  0,
+                  ecc_loc(
+                      TBL_ROOT, last_tree, -1, 1, -1, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_SLOT,
+                  1,
+                  $sformatf(
+                      "RULE_WR tree=0 stage=%0d bucket=9 id=77 prio=7 DP=5-9 act=5", last_stage
+                  ),
+                  0,
+                  0,
+                  last_stage,
+                  9,
+                  ecc_loc(
+                      TBL_SLOT, 0, last_stage, -1, 9, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_VIS,
+                  1,
+                  "RULE_WR tree=0 stage=0 bucket=9 vis=0x1 gen=1",
+                  0,
+                  1,
+                  0,
+                  9,
+                  ecc_loc(
+                      TBL_VIS, 0, -1, 1, 9, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_ACTION,
+                  1,
+                  "ACT_WR index=0x700 rec=0x0123456789abcdef",
+                  0,
+                  0,
+                  0,
+                  'h700,
+                  ecc_loc(
+                      TBL_ACTION, -1, -1, -1, 'h700, -1)
+                  ));
+  if (OVF_ENTRIES > 8) begin
+    items.push_back(ecc_scrub_item(
+                    EW_OVF,
+                    1,
+                    "OVF_WR index=5 id=55 prio=5 DP=7 act=5",
+                    0,
+                    0,
+                    0,
+                    5,
+                    ecc_loc(
+                        TBL_OVF, NUM_TREES, -1, -1, 5, -1)
+                    ));
+    items.push_back(ecc_scrub_item(
+                    EW_OVF_VIS,
+                    1,
+                    "OVF_WR index=6 vis=1 gen=1",
+                    0,
+                    0,
+                    0,
+                    6,
+                    // A bank scrub covers the whole entry and reports generation 0
+                    ecc_loc(
+                        TBL_OVF, NUM_TREES, -1, 0, 6, -1)
+                    ));
+  end
+
+  // Uncorrectable words; per-generation ones in generation 0 after a
+  // COMMIT, so that the host can rewrite them
+  items.push_back(ecc_scrub_item(
+                  EW_NODE,
+                  2,
+                  $sformatf(
+                      "NODE_WR tree=0 level=%0d index=200 cut=DP:99 child=L,E", NODE_STAGES - 1
+                  ),
+                  0,
+                  0,
+                  NODE_STAGES - 1,
+                  200,
+                  ecc_loc(
+                      TBL_NODE, 0, NODE_STAGES - 1, -1, 200, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_LEAF,
+                  2,
+                  "LEAF_WR tree=0 index=0x166 bucket=8 mask=0x1",
+                  0,
+                  0,
+                  0,
+                  'h166,
+                  ecc_loc(
+                      TBL_LEAF, 0, -1, -1, 'h166, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_SLOT,
+                  2,
+                  "RULE_WR tree=0 stage=0 bucket=11 id=88 prio=8 DP=8-9 act=6",
+                  0,
+                  0,
+                  0,
+                  11,
+                  ecc_loc(
+                      TBL_SLOT, 0, 0, -1, 11, -1)
+                  ));
+  items.push_back(ecc_scrub_item(
+                  EW_ACTION,
+                  2,
+                  "ACT_WR index=0x701 rec=0xfedcba9876543210",
+                  0,
+                  0,
+                  0,
+                  'h701,
+                  ecc_loc(
+                      TBL_ACTION, -1, -1, -1, 'h701, -1)
+                  ));
+  if (OVF_ENTRIES > 8)
+    items.push_back(ecc_scrub_item(
+                    EW_OVF,
+                    2,
+                    "OVF_WR index=7 id=77 prio=7 DP=9 act=6",
+                    0,
+                    0,
+                    0,
+                    7,
+                    ecc_loc(
+                        TBL_OVF, NUM_TREES, -1, -1, 7, -1)
+                    ));
+  late.push_back(ecc_scrub_item(
+                 EW_BASE,
+                 2,
+                 "NODE_WR tree=0 level=1 index=7 lbase=0x77 gen=0",
+                 0,
+                 0,
+                 1,
+                 7,
+                 ecc_loc(
+                     TBL_BASE, 0, 1, 0, 7, -1)
+                 ));
+  late.push_back(ecc_scrub_item(
+                 EW_ROOT,
+                 2,
+                 "ROOT_WR tree=0 root=leaf:0x55 gen=0",
+                 0,
+                 0,
+                 0,
+                 0,
+                 ecc_loc(
+                     TBL_ROOT, 0, -1, 0, -1, -1)
+                 ));
+  late.push_back(ecc_scrub_item(
+                 EW_VIS,
+                 2,
+                 "RULE_WR tree=0 stage=0 bucket=11 vis=0x1 gen=0",
+                 0,
+                 0,
+                 0,
+                 11,
+                 ecc_loc(
+                     TBL_VIS, 0, -1, 0, 11, -1)
+                 ));
+  if (OVF_ENTRIES > 8)
+    late.push_back(ecc_scrub_item(
+                   EW_OVF_VIS,
+                   2,
+                   "OVF_WR index=8 vis=1 gen=0",
+                   0,
+                   0,
+                   0,
+                   8,
+                   ecc_loc(
+                       TBL_OVF, NUM_TREES, -1, 0, 8, -1)
+                   ));
+
+  foreach (items[i]) ecc_submit(items[i].line, items[i].inject);
+  submit_text("COMMIT");
+  ring_wait_idle();
+  foreach (late[i]) begin
+    ecc_submit(late[i].line, late[i].inject);
+    items.push_back(late[i]);
+  end
+
+  // Counters: CTR_RD with ECC_INJECT breaks both copies of a pair
+  ecc_submit("CTR_RD ctr=0x600 clear=1", 1);
+  ecc_submit("CTR_RD ctr=0x601 clear=1", 2);
+  for (int c = 0; c < 2; c++) begin
+    items.push_back(ecc_scrub_item(
+                    EW_COUNTER, 1, "", 0, 0, c, 'h600, ecc_loc(TBL_COUNTER, -1, c, -1, 'h600, -1)));
+    items.push_back(ecc_scrub_item(
+                    EW_COUNTER,
+                    2,
+                    "CTR_RD ctr=0x601 clear=1",
+                    0,
+                    0,
+                    c,
+                    'h601,
+                    ecc_loc(
+                        TBL_COUNTER, -1, c, -1, 'h601, -1)
+                    ));
+  end
+  foreach (items[i]) begin
+    items[i].loc.syndrome = ecc_syndrome(ecc_data_bits(items[i].word), items[i].inject);
+    if (items[i].inject == 1) corrected[items[i].table_code]++;
+    else uncorrectable[items[i].table_code]++;
+  end
+  ecc_log_pull();
+  check(ecc_log.size() == 0, $sformatf("%0d log entries before the scrub", ecc_log.size()));
+  ecc_clear_counts();
+
+  // One pass without keys
+  bound = 8 * ecc_pass_words() + 20000;
+  ecc_scrub_pass(0, bound, "ecc_scrub_words", cycles);
+  repeat (100) @(posedge clk);
+  extra = 0;
+  ecc_log_pull();
+  $display("MEASURE scrub_pass_idle %0d", cycles);
+  $display("MEASURE scrub_pass_words %0d", ecc_pass_words());
+
+  foreach (items[i]) begin
+    int code;
+    int found;
+    code  = items[i].inject == 1 ? LOGC_SCRUB_CORR : LOGC_SCRUB_ECC;
+    found = ecc_log_count(code, items[i].loc);
+    check(found == 1 || (found == 2 && items[i].inject == 2), $sformatf(
+          "scrub %s inject %0d: %0d entries of %s",
+          ecc_word_name(
+              items[i].word
+          ),
+          items[i].inject,
+          found,
+          ecc_loc_text(
+              code, items[i].loc
+          )
+          ));
+    extra += found - 1;
+  end
+  check(ecc_log.size() == items.size() + extra && !ecc_log_overflow, $sformatf(
+        "%0d log entries (overflow %0d) for %0d broken words",
+        ecc_log.size(),
+        ecc_log_overflow,
+        items.size()
+        ));
+
+  // A word broken at the start of the walk may be met again before the
+  // scrubber stops, so the per-table counts follow the entries
+  uncorrectable.delete();
+  foreach (ecc_log[i])
+    if (ecc_log[i].code == LOGC_SCRUB_ECC) uncorrectable[ecc_log[i].table_code]++;
+  foreach (ecc_log[i]) $display("ecc_scrub_words: log %s", ecc_entry_text(ecc_log[i]));
+  for (int k = 0; k <= TBL_COUNTER; k++) begin
+    ecc_expect_count(CSR_ECC_CORR_T + 12'(8 * k), corrected.exists(k) ? corrected[k] : 0, $sformatf(
+                     "scrub ECC_CORR_T[%0d]", k));
+    ecc_expect_count(CSR_ECC_UNCORR_T + 12'(8 * k), uncorrectable.exists(k) ? uncorrectable[k] : 0,
+                     $sformatf("scrub ECC_UNCORR_T[%0d]", k));
+  end
+  ecc_expect_count(CSR_ECC_CORR_CNT, 0, "scrubs in ECC_CORR_CNT");
+  ecc_expect_count(CSR_ECC_UNCORR_CNT, 0, "scrubs in ECC_UNCORR_CNT");
+  csr_expect(CSR_INT_STATUS, 32'h40, 32'h40, "INT_STATUS.LOG after the scrub");
+
+  // The scrubber wrote the corrected words back
+  model.counters.set_state('h600, 0, ECC_GOOD);
+  model.counters.set_state('h600, 1, ECC_GOOD);
+  foreach (items[i]) begin
+    if (items[i].inject != 1) continue;
+    if (items[i].word == EW_COUNTER)
+      ecc_expect_read(TBL_COUNTER, 0, 0, items[i].stage, 'h600, '0, 2'b00, "scrubbed counter");
+    else if (items[i].word == EW_OVF_VIS)
+      ecc_expect_read(TBL_OVF, 0, 0, 0, items[i].index, 512'(1) << (slot_prio_offset() + 47), 2'b00,
+                      "scrubbed overflow visibility");
+    else
+      ecc_expect_read(items[i].table_code, items[i].tree, items[i].gen, items[i].stage,
+                      items[i].index, ecc_line_data(items[i].line, items[i].table_code), 2'b00, {
+                      "scrubbed ", ecc_word_name(items[i].word)});
+  end
+
+  // The uncorrectable words are still there, until the host writes them again
+  foreach (items[i]) begin
+    if (items[i].inject != 2 || items[i].word == EW_COUNTER) continue;
+    ecc_expect_read(items[i].table_code, items[i].tree, items[i].gen, items[i].stage,
+                    items[i].index, '0, 2'b10, {
+                    "left by the scrubber: ", ecc_word_name(items[i].word)});
+    submit_text(items[i].repair);
+    ring_wait_idle();
+    if (items[i].word == EW_OVF_VIS)
+      ecc_expect_read(TBL_OVF, 0, 0, 0, items[i].index, 512'(1) << (slot_prio_offset() + 46), 2'b00,
+                      "rewritten overflow visibility");
+    else
+      ecc_expect_read(items[i].table_code, items[i].tree, items[i].gen, items[i].stage,
+                      items[i].index, ecc_line_data(items[i].repair, items[i].table_code), 2'b00, {
+                      "rewritten ", ecc_word_name(items[i].word)});
+  end
+  for (int c = 0; c < 2; c++)
+    ecc_expect_read(TBL_COUNTER, 0, 0, c, 'h601, '0, 2'b10, "counter left by the scrubber");
+  submit_text("CTR_RD ctr=0x601 clear=1");
+  ring_wait_idle();
+  for (int c = 0; c < 2; c++)
+    ecc_expect_read(TBL_COUNTER, 0, 0, c, 'h601, '0, 2'b00, "counter cleared by the host");
+
+  // A second pass finds nothing
+  ecc_log_pull();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  ecc_clear_counts();
+  ecc_scrub_pass(0, bound, "ecc_scrub_words, second pass", cycles);
+  repeat (100) @(posedge clk);
+  ecc_log_pull();
+  check(ecc_log.size() == 0 && !ecc_log_overflow, $sformatf(
+        "second pass: %0d log entries, first %s",
+        ecc_log.size(),
+        ecc_log.size() > 0 ? ecc_entry_text(
+            ecc_log[0]
+        ) : "none"
+        ));
+  ecc_expect_tables(0, 0, 0, "second pass");
+
+  // A lookup test by the rules of finish_test: a few keys on the clean tables
+  u_parser.push(ecc_key(80));
+  wait_drain();
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_burst: an uncorrectable slot met in mid-burst, keys on every cycle
+// ---------------------------------------------------------------------------
+task automatic test_ecc_burst();
+  tb_rule rules[$];
+  tb_rule region;
+  int flagged;
+  longint errors_before;
+  bit [31:0] uncorr;
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+
+  // Leaf 10 reads the same bucket as leaf 9 but not stage 0, so only keys
+  // with DP up to 1000 meet the broken slot
+  region = new();
+  for (int f = 0; f < NUM_FIELDS; f++) if (field_name(f) == "DP") region.op_b[f] = 1000;
+  model.pending_errors.push_back(region);
+  ecc_load(EW_SLOT, 2, rules);
+  ecc_clear_counts();
+
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_CONTINUOUS;
+  u_parser.enabled = 1'b0;
+  flagged = 0;
+  for (int i = 0; i < 20000; i++) begin
+    int dp;
+    case ($urandom_range(
+        5
+    ))
+      0: dp = $urandom_range(1000);
+      1: dp = $urandom_range(1001, 1010);
+      2: dp = $urandom_range(990, 1000);
+      3: dp = $urandom_range(50000, 40000);
+      default: dp = $urandom_range(65535);
+    endcase
+    if (dp <= 1000) flagged++;
+    u_parser.push(ecc_key(dp));
+  end
+  rate_stalls   = 0;
+  rate_bubbles  = 0;
+  rate_results  = 0;
+  rate_target   = 20000;
+  errors_before = sb.errors;
+  @(posedge clk);
+  rate_on = 1'b1;
+  u_parser.enabled = 1'b1;
+  wait_drain(200000);
+  rate_on = 1'b0;
+  check(rate_stalls == 0 && rate_bubbles == 0, $sformatf(
+        "burst: %0d input stalls and %0d result bubbles", rate_stalls, rate_bubbles));
+  ecc_log_pull();
+  csr_read(CSR_ECC_UNCORR_CNT, uncorr);
+  check(int'(uncorr) == flagged, $sformatf(
+        "burst: ECC_UNCORR_CNT %0d, %0d keys read the slot", uncorr, flagged));
+  ecc_expect_tables(TBL_SLOT, 0, flagged, "burst");
+  check(ecc_log.size() == 16 && ecc_log_overflow, $sformatf(
+        "burst: %0d log entries, overflow %0d", ecc_log.size(), ecc_log_overflow));
+  foreach (ecc_log[i])
+    check(ecc_entry_is(ecc_log[i], LOGC_LOOKUP_ECC, ecc_lookup_loc(EW_SLOT, 2)), $sformatf(
+          "burst: log entry %s", ecc_entry_text(ecc_log[i])));
+  $display("ecc_burst: %0d of 20000 keys flagged, %0d result mismatches", flagged,
+           sb.errors - errors_before);
+  model.pending_errors.delete();
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_scrub_rate: the scrubber costs no key slot and no result on a full
+// key stream, and gives way to a host operation at its unit
+// ---------------------------------------------------------------------------
+task automatic test_ecc_scrub_rate();
+  tb_rule rules[$];
+  tb_desc descs[$];
+  longint stalls;
+  longint bubbles;
+  bit [31:0] position[3];
+  int count;
+  string lines[$];
+  if (!$value$plusargs("KEYS=%d", count)) count = 100000;
+  start_up();
+  load_files({typed_dir, "/twelve_rule.rules"}, {typed_dir, "/twelve_rule.desc"}, rules, descs);
+  arm_inject(1);
+  submit_text("ACT_WR index=0x300 rec=0x0000000000000300");
+  ring_wait_idle();
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+  rate_run(rules, count, stalls, bubbles);
+  $display("MEASURE scrub_stalls %0d", stalls);
+  $display("MEASURE scrub_bubbles %0d", bubbles);
+  check(stalls == 0, $sformatf("%0d input stalls with the scrubber on", stalls));
+  check(bubbles == 0, $sformatf("%0d result bubbles with the scrubber on", bubbles));
+
+  // Keys on every cycle keep the memories that keys use busy, so a scrub
+  // soon waits at one of them. Host operations to every kind of unit must
+  // still complete within the update share.
+  u_parser.mode = u_parser.MODE_CONTINUOUS;
+  push_random_keys(rules, 60000);
+  repeat (20000) @(posedge clk);
+  csr_read(CSR_SCRUB_POS, position[0]);
+  repeat (2000) @(posedge clk);
+  csr_read(CSR_SCRUB_POS, position[1]);
+  $display("ecc_scrub_rate: SCRUB_POS %h then %h", position[0], position[1]);
+  lines = '{
+      "ACT_WR index=0x301 rec=0x0000000000000301",
+      "CTR_RD ctr=0x0007 clear=0",
+      "LEAF_WR tree=0 index=0x10 bucket=0 mask=0x003f",
+      "RULE_WR tree=0 stage=7 bucket=0 id=5 prio=15 SA=20.0.0.0/8 DP=8000-8080 act=DROP",
+      "NODE_WR tree=0 level=3 index=0 cut=proto:6 child=L,L"
+  };
+  if (typed_dir != "dv/tests/cases") begin
+    lines[2] = "LEAF_WR tree=0 index=0x10 bucket=0 mask=0x0003";
+    lines[3] = "RULE_WR tree=0 stage=1 bucket=0 id=10 prio=60 DP=6000-6100 act=MIRROR";
+    lines[4] = "NODE_WR tree=0 level=2 index=0 cut=DP:53,DP:80 child=L,L,E,L";
+  end
+  foreach (lines[i]) begin
+    longint start;
+    start = tb_env::cycle;
+    submit_text(lines[i]);
+    ring_wait_idle(20000);
+    $display("ecc_scrub_rate: %s completed in %0d cycles", lines[i], tb_env::cycle - start);
+  end
+  csr_read(CSR_SCRUB_POS, position[2]);
+  $display("ecc_scrub_rate: SCRUB_POS %h after the host operations", position[2]);
+  wait_drain();
+  csr_write(CSR_SCRUB_CTRL, 0);
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_scrub_reset: reset in mid-scrub, then CSR access and a key at once
+// ---------------------------------------------------------------------------
+task automatic test_ecc_scrub_reset();
+  tb_rule rules[$];
+  tb_desc descs[$];
+  tb_rule none[$];
+  bit [31:0] data;
+  bit [31:0] position;
+  bit [1:0] resp;
+  longint start;
+  start_up();
+  load_files({typed_dir, "/twelve_rule.rules"}, {typed_dir, "/twelve_rule.desc"}, rules, descs);
+  arm_inject(1);
+  submit_text("ACT_WR index=0x300 rec=0x0000000000000300");
+  ring_wait_idle();
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+  u_parser.mode = u_parser.MODE_PATTERN;
+  push_random_keys(rules, 4000);
+  repeat ($urandom_range(6000, 2000)) @(posedge clk);
+  csr_read(CSR_SCRUB_POS, position);
+  $display("ecc_scrub_reset: reset at SCRUB_POS %h", position);
+
+  apply_reset($urandom_range(8, 1));
+  u_parser.push(random_key(none, 0, 1'b0));
+  start = tb_env::cycle;
+  u_csr.read(CSR_SCRUB_CTRL, data, resp);
+  check(resp == 2'b00 && data == 0, $sformatf("first-cycle SCRUB_CTRL read %h resp %0d", data, resp
+        ));
+  check(tb_env::cycle - start <= 8, $sformatf(
+        "first-cycle read took %0d cycles", tb_env::cycle - start));
+  csr_expect(CSR_SCRUB_PASS, '1, 0, "SCRUB_PASS after reset");
+  csr_expect(CSR_SCRUB_POS, '1, 0, "SCRUB_POS after reset");
+  csr_expect(CSR_ERR_LOG_STATUS, '1, 0, "ERR_LOG_STATUS after reset");
+  for (int k = 0; k <= TBL_COUNTER; k++) begin
+    csr_expect(CSR_ECC_CORR_T + 12'(8 * k), '1, 0, "ECC_CORR_T after reset");
+    csr_expect(CSR_ECC_UNCORR_T + 12'(8 * k), '1, 0, "ECC_UNCORR_T after reset");
+  end
+
+  // A write in the first cycles, then the key waits for the clear
+  csr_write(CSR_SCRUB_CTRL, 32'h0005_0001);
+  csr_expect(CSR_SCRUB_CTRL, '1, 32'h0005_0001, "SCRUB_CTRL written before the clear");
+  wait_clear_done();
+  check(u_parser.sent > 0 && u_parser.last_accept_cycle - reset_release_cycle >= CLEAR_CYCLES,
+        $sformatf(
+        "first key after reset accepted %0d cycles after the reset",
+        u_parser.last_accept_cycle - reset_release_cycle
+        ));
+  wait_drain();
+
+  // The scrubber runs on the cleared tables with the new table loaded
+  ring_init();
+  set_fail_action(64'hfa11_c105_ed00_0bad);
+  set_fail_counter(13'h1ffe);
+  load_files({typed_dir, "/twelve_rule.rules"}, {typed_dir, "/twelve_rule.desc"}, rules, descs);
+  push_random_keys(rules, 3000);
+  wait_drain();
+  csr_read(CSR_SCRUB_POS, data);
+  check(data != 0, "SCRUB_POS did not move after the reset");
+  ecc_log.delete();
+  ecc_log_pull();
+  foreach (ecc_log[i])
+    check(ecc_log[i].code != LOGC_SCRUB_ECC && ecc_log[i].code != LOGC_SCRUB_CORR, $sformatf(
+          "scrub entry on tables cleared by the reset: %s", ecc_entry_text(ecc_log[i])));
+  csr_write(CSR_SCRUB_CTRL, 0);
+endtask
+
+// Keeps the parser fed while ecc_feeding is set, without queueing the whole run
+bit ecc_feeding;
+
+task automatic ecc_feed(tb_rule rules[$], int dp_top = -1);
+  while (ecc_feeding) begin
+    if (u_parser.pending() < 2000)
+      for (int i = 0; i < 1000; i++)
+      u_parser.push(dp_top < 0 ? random_key(rules, 0, 1'b0) : ecc_key($urandom_range(dp_top)));
+    repeat (200) @(posedge clk);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_scrub_pass: a whole pass with keys in 119 of 120 cycles
+// ---------------------------------------------------------------------------
+// Keys miss every tree, so they use only the action record of DEFAULT_ACTION
+// and the counters. A memory that keys use is free only in a key gap, once
+// in 120 cycles, and the counter parity hold makes every gap a slot of the
+// copy that the waiting scrub needs. A scrub takes one free cycle to read and
+// one to write back, so the pass ends within 120 cycles per action and
+// counter word (plus the write-backs) on top of the bound of an idle pass.
+task automatic test_ecc_scrub_pass();
+  tb_rule none[$];
+  longint bound;
+  longint cycles;
+  longint stalls_start;
+  longint keys_start;
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  set_default_action(ECC_MISS_ACTION);
+  submit_text("ACT_WR index=0x41 rec=0x00ecc000c0de0041");
+  submit_text("COMMIT");
+  ring_wait_idle();
+  ecc_submit("CTR_RD ctr=0x600 clear=1", 1);
+  ecc_clear_counts();
+
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_PATTERN;
+  u_parser.pattern_on = 119;
+  u_parser.pattern_period = 120;
+  ecc_feeding = 1'b1;
+  fork
+    ecc_feed(none);
+  join_none
+  repeat (1000) @(posedge clk);
+  stalls_start = u_parser.stall_cycles;
+  keys_start = u_parser.sent;
+
+  bound = 120 * longint'(ACTION_COUNT + 2 * COUNTER_COUNT + 4) + 8 * ecc_pass_words() + 20000;
+  ecc_scrub_pass(0, bound, "ecc_scrub_pass", cycles);
+  $display("MEASURE scrub_pass_119 %0d", cycles);
+  $display("MEASURE scrub_pass_119_bound %0d", bound);
+  $display("MEASURE scrub_pass_119_stalls %0d", u_parser.stall_cycles - stalls_start);
+  $display("ecc_scrub_pass: %0d keys during the pass", u_parser.sent - keys_start);
+  ecc_feeding = 1'b0;
+  u_parser.flush();
+  wait_drain();
+  ecc_log_pull();
+
+  for (int c = 0; c < 2; c++)
+    check(ecc_log_count(LOGC_SCRUB_CORR, ecc_loc(TBL_COUNTER, -1, c, -1, 'h600, ecc_syndrome(88, 1))
+          ) == 1, $sformatf("ecc_scrub_pass: no SCRUB_CORR for counter 0x600 copy %0d", c));
+  check(ecc_log.size() == 2, $sformatf("ecc_scrub_pass: %0d log entries, expected 2", ecc_log.size()
+        ));
+  ecc_expect_tables(TBL_COUNTER, 2, 0, "ecc_scrub_pass");
+  model.counters.set_state('h600, 0, ECC_GOOD);
+  model.counters.set_state('h600, 1, ECC_GOOD);
+  ecc_expect_read(TBL_COUNTER, 0, 0, 0, 'h600, '0, 2'b00, "counter 0x600 copy A after the pass");
+  ecc_expect_read(TBL_COUNTER, 0, 0, 1, 'h600, '0, 2'b00, "counter 0x600 copy B after the pass");
+endtask
+
+// ---------------------------------------------------------------------------
+// ecc_scrub_race: host writes to words that the scrubber is about to correct
+// ---------------------------------------------------------------------------
+// Root node 0:0 cuts DP at 999, 1999 and 2999 into four leaves, each on
+// slot 0 of its own bucket, 64 buckets apart. Every visibility word of those
+// buckets is stored with a single-bit error. The host rewrites a word of
+// generation 0 at a random moment close to the scrubber reaching it, then
+// commits, keeps the keys on generation 0 for a while and commits back to
+// generation 1, so that generation 0 stays the one it may write. Showing or
+// hiding the rule changes the results, so lookups as well as the readback
+// show whose word survived.
+localparam int RACE_SPACING = 64;
+
+function automatic void race_rules(bit vis[4], ref tb_rule rules[$]);
+  rules.delete();
+  for (int i = 0; i < 4; i++) begin
+    tb_rule rule;
+    if (!vis[i]) continue;
+    rule = new();
+    rule.id = 10 * i + 1;
+    rule.prio = 1;
+    rule.act_index = 'h40 + i;
+    for (int f = 0; f < NUM_FIELDS; f++)
+    if (field_name(f) == "DP") begin
+      rule.op_a[f] = 1000 * i;
+      rule.op_b[f] = (i == 3) ? 65535 : 1000 * i + 999;
+    end
+    rules.push_back(rule);
+  end
+endfunction
+
+task automatic race_commit(bit vis[4]);
+  tb_rule rules[$];
+  race_rules(vis, rules);
+  model.set_rules(rules);
+  submit_text("COMMIT");
+  ring_wait_idle();
+endtask
+
+task automatic test_ecc_scrub_race();
+  tb_rule all[$];
+  bit vis[2][4];
+  int near;
+  int far;
+  start_up();
+  ecc_log.delete();
+  set_default_action('h3f);
+  submit_text("ACT_WR index=0x3f rec=0x0000000000000f3f");
+  for (int i = 0; i < 4; i++) begin
+    submit_text($sformatf("ACT_WR index=%0d rec=0x00000000000a%04h", 'h40 + i, 'h40 + i));
+    submit_text($sformatf(
+                "RULE_WR tree=0 stage=0 bucket=%0d id=%0d prio=1 DP=%0d-%0d act=%0d",
+                RACE_SPACING * i,
+                10 * i + 1,
+                1000 * i,
+                i == 3 ? 65535 : 1000 * i + 999,
+                'h40 + i
+                ));
+    submit_text($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x1", i, RACE_SPACING * i));
+    vis[0][i] = 1'b1;
+    vis[1][i] = 1'b1;
+  end
+  submit_text("NODE_WR tree=0 level=0 index=0 cut=DP:999,DP:1999,DP:2999 child=L,L,E,L,E,E,E,L");
+
+  // Generation 1, generation 0, then generation 1 again
+  for (int g = 1; g >= 0; g--) begin
+    for (int i = 0; i < 4; i++)
+    ecc_submit($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x1 gen=%0d", RACE_SPACING * i, g),
+               1);
+    submit_text($sformatf("NODE_WR tree=0 level=0 index=0 lbase=0 gen=%0d", g));
+    submit_text($sformatf("ROOT_WR tree=0 root=0:0 gen=%0d", g));
+    race_commit(vis[g]);
+  end
+  race_commit(vis[1]);
+  race_rules(vis[1], all);
+
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_PATTERN;
+  u_parser.pattern_on = 119;
+  u_parser.pattern_period = 120;
+  ecc_feeding = 1'b1;
+  fork
+    ecc_feed(all, 4500);
+  join_none
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+
+  near = 0;
+  far  = 0;
+  for (int target = 0; target < 4; target++) begin
+    int lead;
+    int word;
+    bit [31:0] position;
+    bit found;
+    longint start;
+    word  = RACE_SPACING * target;
+    lead  = $urandom_range(2);
+
+    // Wait for the scrubber to come within a few words of the target
+    found = 1'b0;
+    start = tb_env::cycle;
+    while (!found && tb_env::cycle - start < 400000) begin
+      repeat (4) @(posedge clk);
+      csr_read(CSR_SCRUB_POS, position);
+      found = int'(position[31:28]) == TBL_VIS && position[27:24] == 0 && position[21] == 1'b0 &&
+          int'(position[15:0]) <= word && int'(position[15:0]) >= word - lead;
+    end
+    if (found) near++;
+    else far++;
+    repeat ($urandom_range(240)) @(posedge clk);
+
+    // The rule hidden in generation 0, live for 2,000 cycles, then back to 1
+    vis[0][target] = 1'b0;
+    submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x0 gen=0", word));
+    race_commit(vis[0]);
+    $display("ecc_scrub_race: bucket %0d written %0d cycles after the wait began, %s", word,
+             tb_env::cycle - start, found ? "with the scrubber within two words" : "timed out");
+    ecc_expect_read(TBL_VIS, 0, 0, 0, word, '0, 2'b00, $sformatf(
+                    "race %0d, VIS of bucket %0d generation 0", target, word));
+    repeat (2000) @(posedge clk);
+    race_commit(vis[1]);
+  end
+  csr_write(CSR_SCRUB_CTRL, 0);
+  ecc_feeding = 1'b0;
+  u_parser.flush();
+  wait_drain();
+  $display("MEASURE scrub_race_near %0d", near);
+  $display("ecc_scrub_race: %0d writes with the scrubber within two words, %0d timed out", near,
+           far);
+endtask
+
+function automatic bit ecc_test_known(string name);
+  case (name)
+    "ecc_lookup_single", "ecc_lookup_double", "ecc_scrub_words", "ecc_burst", "ecc_scrub_rate",
+        "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+initial begin
+  wait (started);
+  if (ecc_test_known(selected)) begin
+    case (selected)
+      "ecc_lookup_single": test_ecc_lookup_single();
+      "ecc_lookup_double": test_ecc_lookup_double();
+      "ecc_scrub_words": test_ecc_scrub_words();
+      "ecc_burst": test_ecc_burst();
+      "ecc_scrub_rate": test_ecc_scrub_rate();
+      "ecc_scrub_pass": test_ecc_scrub_pass();
+      "ecc_scrub_race": test_ecc_scrub_race();
+      default: test_ecc_scrub_reset();
+    endcase
+    finish_test();
+  end
+end
