@@ -26,6 +26,9 @@ LINT_BUILDS := ipv4:4:12:8:256 ipv4:1:20:16:256 ipv6:8:12:8:256 min:4:12:8:256
 # Tests
 TEST_LIST      := dv/tests/tests.txt
 KNOWN_FAILURES := dv/tests/known_failures.txt
+# TESTS (name patterns) runs part of the list, SKIP leaves tests out
+TESTS          ?=
+SKIP           ?=
 TEST_TIMEOUT   ?= 900
 BUILD_TIMEOUT  ?= 1800
 MODEL_TIMEOUT  ?= 300
@@ -119,7 +122,7 @@ venv: $(VENV)/.done
 cases: venv
 	@rm -rf $(CASE_DIR) && mkdir -p $(CASE_DIR)
 	@if $(PYTHON) dv/builder/make_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
-	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --seed 1 \
+	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --ovf-entries $(OVF_ENTRIES) --seed 1 \
 	    --out $(CASE_DIR) > $(CASE_DIR)/make_cases.log 2>&1; then \
 	  echo "PASS cases $(BUILD_NAME)"; \
 	else \
@@ -134,7 +137,8 @@ test: venv cases
 	  --out $(TEST_DIR) --rtl $(RTL_F) --rtl $(MACRO_F) \
 	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
 	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+	  $(if $(TESTS),--only "$(TESTS)") $(if $(SKIP),--skip "$(SKIP)")
 
 # Synthesis lint: any finding fails
 
@@ -180,3 +184,59 @@ model:
 # other work too
 clean:
 	rm -rf build/lint build/test build/cases build/elab build/model build/synth $(VENV)
+
+# Line and branch coverage of rtl/ in Verilator, over the top-level tests of
+# this build and the tests of the unit testbenches in COVERAGE_UNITS. Excluded
+# files and their reasons are in the exclusions list.
+
+VERILATOR_COVERAGE     ?= verilator_coverage
+COVERAGE_MIN           ?= 90
+COVERAGE_UNITS         ?= key res common bkt ovf ctr tree gen ecc
+COVERAGE_BUILD_TIMEOUT ?= 3600
+# Instrumented runs are about 13 times slower than in the simulator
+COVERAGE_TEST_TIMEOUT  ?= 3600
+COVERAGE_DIR           := build/coverage/$(BUILD_NAME)
+COVERAGE_TESTS          = $(shell awk -v units=" $(COVERAGE_UNITS) " \
+	'!/^[[:space:]]*\#/ && ($$2 == "top" || index(units, " " substr($$2, 6) " ") && $$2 ~ /^unit:/) \
+	{print $$1}' $(TEST_LIST))
+
+.PHONY: coverage
+
+# A failed test still adds its coverage, but fails the target
+coverage: venv cases
+	@rm -rf $(COVERAGE_DIR)
+	@$(HOST_PYTHON) dv/tests/regress.py \
+	  --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
+	  --build $(BUILD_NAME) --sim verilator --driver "$(SIM_DRIVER_verilator) --coverage" \
+	  --out $(COVERAGE_DIR) --rtl $(RTL_F) --rtl $(MACRO_F) \
+	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
+	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
+	  --jobs $(JOBS) --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
+	  --only "$(COVERAGE_TESTS)"; \
+	tests=$$?; \
+	$(HOST_PYTHON) dv/tests/coverage.py $(COVERAGE_DIR) \
+	  --verilator-coverage $(VERILATOR_COVERAGE) --min $(COVERAGE_MIN) \
+	  --exclude dv/tests/coverage_exclusions.txt; \
+	covered=$$?; \
+	exit $$((tests | covered))
+
+# Formal proofs at small sizes, with the same properties run as SVA in the
+# simulator. Mutants: the rows of the active units in the mutant table.
+
+FORMAL_DIR     := build/formal
+FORMAL_TIMEOUT ?= 900
+MUTANT_TABLE   := dv/mutants/mutants.txt
+MUTANT_DIR     := build/mutants/$(BUILD_NAME)
+MUTANT_TIMEOUT ?= 300
+
+.PHONY: formal mutants
+
+formal:
+	@$(HOST_PYTHON) formal/run.py --out $(FORMAL_DIR) --jobs $(JOBS) \
+	  --timeout $(FORMAL_TIMEOUT) --driver "$(SIM_DRIVER_$(SIM))"
+
+mutants: venv cases
+	@$(HOST_PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(TEST_LIST) \
+	  --rtl $(RTL_F) --macros $(MACRO_F) --driver "$(SIM_DRIVER_$(SIM))" \
+	  --out $(MUTANT_DIR) $(addprefix --param ,$(TOP_PARAMS)) \
+	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)

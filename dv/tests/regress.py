@@ -16,6 +16,7 @@ from pathlib import Path
 NAME_RE = re.compile(r"^[A-Za-z0-9_.-]+$")
 UNIT_RE = re.compile(r"^unit:([A-Za-z0-9_]+)$")
 MEASURE_RE = re.compile(r"^\s*MEASURE\s+(\S+)\s+(\S+)\s*$")
+PARAM_DECL_RE = r"\bparameter\s+(?:int\s+unsigned\s+|int\s+|integer\s+)?{}\b"
 
 
 def read_lines(path):
@@ -104,7 +105,7 @@ def run_driver(args, sim_tests, results):
             (out / "logs" / f"{test['name']}.log").write_text(reason + "\n", encoding="utf-8")
             results[test["name"]] = ("fail", reason)
             continue
-        params = args.param if test["kind"] == "top" else []
+        params = args.param if test["kind"] == "top" else unit_params(test, args.param)
         manifest.append({
             "name": test["name"],
             "top": test["top"],
@@ -146,6 +147,30 @@ def run_driver(args, sim_tests, results):
             results[entry["name"]] = ("fail", "simulator driver could not start")
         else:
             results[entry["name"]] = ("fail", f"no result (driver exit {code}, see {out}/driver.log)")
+
+
+def unit_params(test, params):
+    """The build parameters that a unit testbench's top module declares."""
+    source = Path(test["tb_list"]).parent / f"{test['top']}.sv"
+    try:
+        text = source.read_text(encoding="utf-8")
+    except OSError:
+        return []
+    start = re.search(r"\bmodule\s+{}\b".format(re.escape(test["top"])), text)
+    if not start:
+        return []
+    header = text[start.start():].split(");", 1)[0]
+    return [p for p in params if re.search(PARAM_DECL_RE.format(re.escape(p.split("=")[0])), header)]
+
+
+def select_tests(tests, patterns):
+    """Keep the tests whose names match one of the patterns, in list order."""
+    if not patterns:
+        return tests, []
+    kept = [t for t in tests if any(fnmatch.fnmatchcase(t["name"], p) for p in patterns)]
+    unmatched = [p for p in patterns
+                 if not any(fnmatch.fnmatchcase(t["name"], p) for t in tests)]
+    return kept, unmatched
 
 
 def run_python(args, test):
@@ -210,6 +235,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--only", action="append", default=[],
+                        help="run only the tests whose names match these patterns")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="leave out the tests whose names match these patterns")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -222,6 +251,14 @@ def main():
         print("0 passed, 1 failed")
         return 1
     tests, errors = parse_tests(args.list)
+    tests, unmatched = select_tests(tests, [p for word in args.only for p in word.split()])
+    errors += [(args.list, f"no test matches {pattern!r}") for pattern in unmatched]
+    skip_patterns = [p for word in args.skip for p in word.split()]
+    skipped = [t["name"] for t in tests
+               if any(fnmatch.fnmatchcase(t["name"], p) for p in skip_patterns)]
+    tests = [t for t in tests if t["name"] not in skipped]
+    for name in skipped:
+        print(f"SKIP  {name}  (left out of this build's run by --skip)")
     known, known_errors = parse_known(args.known, args.build, args.sim)
     errors += known_errors
     print(f"Running {len(tests)} tests on {args.build} with {args.sim}", flush=True)
@@ -284,6 +321,8 @@ def main():
         print(f"FAIL  {args.list} lists no test")
         counts["FAIL"] += 1
     print(f"Wall time {time.monotonic() - start:.0f} s on {args.jobs} jobs")
+    if skipped:
+        print(f"{len(skipped)} tests skipped on this build")
     if counts["XFAIL"] or counts["XPASS"]:
         print(f"{counts['XFAIL']} known failures, {counts['XPASS']} unexpected passes")
     print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL']} failed")

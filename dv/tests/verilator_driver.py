@@ -9,6 +9,7 @@ import re
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
@@ -17,9 +18,25 @@ ERROR_RE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
 # Registers and memories start random from the run's seed, so a test sees a
 # different power-up state on every seed. Warnings of the testbench build do
 # not stop it: the RTL has its own lint.
-BUILD_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal",
-               "--x-assign", "unique", "--x-initial", "unique"]
+VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+                  "--x-assign", "unique", "--x-initial", "unique"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+
+# We verilate and then call make ourselves. With --build and -j, Verilator
+# concatenates the C++ into as many files as there are jobs, and for cla_tb
+# that gave four translation units of about 100 MB each that the compiler
+# never finished. One file per unit compiles in parallel and in bounded
+# memory. The top-level testbench is several hundred MB of C++, so it gets
+# lighter optimisation than the default -Os.
+OPT_DEFAULT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+OPT_COVERAGE = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+# Line coverage also places a point on each branch of an if or case, which
+# the coverage report counts as branch coverage. The configuration file
+# keeps points out of the testbench. Modules stay apart so that instances of
+# one module share their code.
+COVERAGE_CONFIG = Path(__file__).with_name("coverage.vlt")
+COVERAGE_FLAGS = ["--coverage-line", str(COVERAGE_CONFIG), "-fno-inline"]
 
 
 def call(command, log, timeout):
@@ -42,28 +59,39 @@ def build_key(test):
     return f"{test['top']}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
 
-def build(verilator, work, test, threads, timeout):
+def build(verilator, work, test, threads, timeout, coverage):
     """Build one testbench, returning the executable or None and the problem."""
     obj = work / build_key(test)
     obj.mkdir(parents=True, exist_ok=True)
-    command = [verilator, *BUILD_FLAGS, "--top-module", test["top"], "-Mdir", str(obj),
-               "-o", "simv", "-j", str(threads)]
+    prefix = f"V{test['top']}"
+    verilate = [verilator, *VERILATE_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+                "--top-module", test["top"], "--prefix", prefix, "-Mdir", str(obj),
+                "-o", "simv", "--verilate-jobs", str(threads)]
     for file_list in test["file_lists"]:
-        command += ["-f", file_list]
-    command += [f"-G{param}" for param in test["params"]]
+        verilate += ["-f", file_list]
+    verilate += [f"-G{param}" for param in test["params"]]
+    compile_cpp = ["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(threads),
+                   *(OPT_COVERAGE if coverage else OPT_DEFAULT)]
+    start = time.monotonic()
     with open(obj / "build.log", "w", encoding="utf-8") as log:
-        code = call(command, log, timeout)
-        if code is None:
-            log.write(f"build timed out after {timeout} s\n")
-            return None, f"build timed out after {timeout} s"
-    if code != 0:
-        return None, f"build failed with exit {code}, log in {obj}/build.log"
+        for step in (verilate, compile_cpp):
+            left = timeout - (time.monotonic() - start)
+            code = call(step, log, max(1, left))
+            if code is None:
+                log.write(f"build timed out after {timeout} s\n")
+                return None, f"build timed out after {timeout} s"
+            if code != 0:
+                return None, f"build failed with exit {code}, log in {obj}/build.log"
+        log.write(f"build took {time.monotonic() - start:.0f} s on {threads} jobs\n")
     return obj / "simv", ""
 
 
-def run(executable, test, timeout):
+def run(executable, test, timeout, coverage):
     seed = test["seed"]
     command = [str(executable), *RUN_FLAGS, f"+verilator+seed+{seed}", *test["plusargs"]]
+    if coverage:
+        # Each run keeps its own data file beside its log, for the merge
+        command.append(f"+verilator+coverage+file+{Path(test['log']).with_suffix('.dat')}")
     with open(test["log"], "w", encoding="utf-8") as log:
         code = call(command, log, timeout)
     if code is None:
@@ -85,6 +113,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--coverage", action="store_true",
+                        help="measure line and branch coverage into <log>.dat")
     args = parser.parse_args()
 
     tests = json.loads(Path(args.manifest).read_text(encoding="utf-8"))
@@ -96,9 +126,10 @@ def main():
         groups.setdefault(build_key(test), []).append(test)
 
     # The top-level testbench compiles to many large C++ files, so every build
-    # gets half the cores for its compiler and the one with most tests starts
-    # first. The few files of a unit testbench leave the rest to the others.
-    threads = max(1, args.jobs // 2)
+    # gets half the cores for its compiler (all of them when it builds alone)
+    # and the one with most tests starts first. The few files of a unit
+    # testbench leave the rest to the others.
+    threads = max(1, args.jobs // max(1, min(2, len(groups))))
     order = sorted(groups, key=lambda key: -len(groups[key]))
 
     def one(test, executable, problem):
@@ -108,13 +139,13 @@ def main():
             Path(test["log"]).write_text(text + problem + "\n", encoding="utf-8")
             result = f"fail {problem}"
         else:
-            result = run(executable, test, args.timeout)
+            result = run(executable, test, args.timeout, args.coverage)
         Path(test["result"]).write_text(result + "\n", encoding="utf-8")
 
     # The runs of a testbench start as soon as its own build is done
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = {pool.submit(build, args.verilator, work, groups[key][0], threads,
-                              args.build_timeout): key for key in order}
+                              args.build_timeout, args.coverage): key for key in order}
         runs = []
         for done in as_completed(builds):
             executable, problem = done.result()

@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Merge the coverage data of test runs and report line and branch coverage of rtl/."""
+
+import argparse
+import fnmatch
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+
+def read_exclusions(path):
+    """Excluded files or functions, each with its reason; a line without a reason is an error.
+
+    An entry is a file pattern, or a file and a function name joined by a colon
+    for a constant function that only sets parameters at elaboration.
+    """
+    patterns = []
+    functions = []
+    errors = []
+    for number, line in enumerate(Path(path).read_text(encoding="utf-8").splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            errors.append(f"{path}:{number}: exclusion {words[0]} gives no reason")
+            continue
+        target, reason = words
+        if ":" in target:
+            name, function = target.split(":", 1)
+            lines = function_lines(name, function)
+            if lines is None:
+                errors.append(f"{path}:{number}: no function {function} in {name}")
+                continue
+            functions.append((name, function, lines, reason))
+        else:
+            patterns.append((target, reason))
+    return patterns, functions, errors
+
+
+def function_lines(name, function):
+    """Lines from the header of a function to its endfunction, or None."""
+    try:
+        text = Path(name).read_text(encoding="utf-8").splitlines()
+    except OSError:
+        return None
+    header = re.compile(r"\bfunction\b.*\b{}\s*\(".format(re.escape(function)))
+    for start, line in enumerate(text, 1):
+        if header.search(line):
+            for end in range(start, len(text) + 1):
+                if re.search(r"\bendfunction\b", text[end - 1]):
+                    return range(start, end + 1)
+    return None
+
+
+def points(path):
+    """Yield the fields and count of each point of a coverage data file."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            body, _, count = line.rstrip("\n").rpartition("' ")
+            fields = {}
+            for item in body[3:].split("\x01"):
+                key, _, value = item.partition("\x02")
+                if key:
+                    fields[key] = value
+            yield fields, int(count)
+
+
+def source_lines(fields):
+    """The source lines that a point stands for, from its line ranges or its line."""
+    lines = set()
+    for part in (fields.get("S") or fields.get("l", "")).split(","):
+        low, _, high = part.partition("-")
+        if low.isdigit():
+            lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def design_files(prefix, patterns):
+    """Source files of the design that must show up in the data."""
+    root = Path(prefix)
+    names = sorted(str(path) for path in root.rglob("*.sv"))
+    return [name for name in names
+            if not any(fnmatch.fnmatchcase(name, pattern) for pattern, _ in patterns)]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("runs", nargs="+", help="folders of test runs, each holding logs/*.dat")
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--prefix", default="rtl/")
+    args = parser.parse_args()
+
+    out = Path(args.runs[0])
+    data = sorted(path for run in args.runs for path in (Path(run) / "logs").glob("*.dat"))
+    patterns, functions, errors = read_exclusions(args.exclude)
+    for error in errors:
+        print(f"FAIL {error}")
+    if not data:
+        print(f"FAIL coverage: no coverage data in {' '.join(args.runs)}")
+        return 1
+
+    merged = out / "merged.dat"
+    command = [args.verilator_coverage, "--write", str(merged), *map(str, data)]
+    if subprocess.call(command, stdout=subprocess.DEVNULL) != 0 or not merged.exists():
+        print("FAIL coverage: the merge of the coverage data failed")
+        return 1
+    subprocess.call([args.verilator_coverage, "--annotate", str(out / "annotated"),
+                     str(merged)], stdout=subprocess.DEVNULL)
+
+    # A source line counts as covered when any point on it was hit in any
+    # instance, and a branch when any instance took it
+    lines = {}
+    branches = {}
+    for fields, count in points(merged):
+        name = fields.get("f", "")
+        kind = fields.get("page", "").split("/")[0]
+        if not name.startswith(args.prefix) or kind not in ("v_line", "v_branch"):
+            continue
+        if any(fnmatch.fnmatchcase(name, pattern) for pattern, _ in patterns):
+            continue
+        if any(name == file and int(fields.get("l", 0)) in lines
+               for file, _, lines, _ in functions):
+            continue
+        for line in source_lines(fields):
+            lines[(name, line)] = lines.get((name, line), False) or count > 0
+        if kind == "v_branch":
+            key = (name, fields.get("l"), fields.get("n"), fields.get("o"))
+            branches[key] = branches.get(key, False) or count > 0
+
+    per_file = {}
+    for kind, table in (("lines", lines), ("branches", branches)):
+        for (name, *_), covered in table.items():
+            entry = per_file.setdefault(name, {"lines": [0, 0], "branches": [0, 0]})
+            entry[kind][0] += covered
+            entry[kind][1] += 1
+
+    def percent(pair):
+        return f"{100.0 * pair[0] / pair[1]:5.1f}%" if pair[1] else "    -"
+
+    report = [f"{'File':34} {'Lines':>17} {'Branches':>17}"]
+    for name in sorted(per_file):
+        line, branch = per_file[name]["lines"], per_file[name]["branches"]
+        report.append(f"{name:34} {line[0]:5}/{line[1]:<5} {percent(line)} "
+                      f"{branch[0]:5}/{branch[1]:<5} {percent(branch)}")
+    (out / "coverage_by_file.txt").write_text("\n".join(report) + "\n", encoding="utf-8")
+
+    print(f"Coverage of {args.prefix} from {len(data)} runs, merged into {merged}")
+    for pattern, reason in patterns:
+        print(f"  excluded {pattern}: {reason}")
+    for file, function, _, reason in functions:
+        print(f"  excluded {file}:{function}: {reason}")
+    for line in report:
+        print(f"  {line}")
+    status = 0 if not errors else 1
+    for name in design_files(args.prefix, patterns):
+        if name not in per_file:
+            print(f"FAIL coverage: no points in {name}")
+            status = 1
+    for kind in ("lines", "branches"):
+        covered = sum(entry[kind][0] for entry in per_file.values())
+        total = sum(entry[kind][1] for entry in per_file.values())
+        value = 100.0 * covered / total if total else 0.0
+        verdict = "PASS" if total and value >= args.min else "FAIL"
+        if verdict == "FAIL":
+            status = 1
+        print(f"{verdict} coverage {kind} {value:.1f}% ({covered} of {total}, "
+              f"target {args.min:.0f}%)")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
