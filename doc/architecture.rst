@@ -2,7 +2,8 @@ Coloane-ACL architecture
 ========================
 
 Coloane-ACL classifies one key per clock against up to 32K rules and returns,
-at a fixed latency, the best matching rule and its action record. The rules
+at a fixed latency, the best matching rule, its action record and its hit
+count. The rules
 live in single-port SRAMs along a pipeline of decision trees and merged rule
 buckets built by recursive endpoint cutting ("Fast Packet Classification
 using Recursive Endpoint-Cutting and Bucket Compression on FPGA", sections 3
@@ -24,10 +25,12 @@ Block diagram
    parser AXI4-Stream                                          result stream
      |                                                              ^
    cla_key --> cla_gen --+--> cla_tree[0] ---> cla_bkt[0] ---+--> cla_res
-                         |    ...               ...          |     (actions,
-                         +--> cla_tree[N-1] -> cla_bkt[N-1] -+      FIFO)
-     key pipe (one delay line, tapped by every level and stage) -->
+                         |    ...               ...          |   (actions,
+                         +--> cla_tree[N-1] -> cla_bkt[N-1] -+    FIFO)
+                         +--> cla_ovf (bank, delay) ---------+     | ^
+     key pipe (one delay line, tapped by every level and stage)   cla_ctr
    host AXI4 <--> cla_upd --ops--> cla_gen --access bus--> every table unit
+                  cla_ecc (scrubber) --scrub ops--^
    host AXI4-Lite <--> cla_csr (profiles, counts, error log, interrupts)
 
 There is one clock and one synchronous reset. Nothing in the lookup path
@@ -50,17 +53,18 @@ Root select (``cla_tree``)                             1            1
 Node levels, three cycles each                         36           60
 Leaf read and correction                               2            2
 Bucket stages, one cycle apart, four cycles each       11           19
-Resolve across trees (``cla_res``)                     2            2
+Resolve across trees and the bank (``cla_res``)        2            2
 Action read and correction                             2            2
+Counter read, correction and add (``cla_ctr``)         4            4
 Result FIFO and output register                        2            2
-Total (``LATENCY = 3 * NODE_STAGES + BUCKET_STAGES     60           92
-+ 16``), against the limits of 80 and 125
+Total (``LATENCY = 3 * NODE_STAGES + BUCKET_STAGES     64           96
++ 20``), against the limits of 80 and 125
 =====================================================  ===========  =================
 
-The plan counted 63 cycles for the default build. Its three counter cycles
-are not in this release, because the counters are not built yet, and the
-root select has its own cycle here so that level 0 reads its SRAM straight
-from a register.
+The plan counted 63 cycles for the default build. The root select has its
+own cycle here so that level 0 reads its SRAM straight from a register, and
+the counter takes four cycles instead of three so that the 48-bit add is
+split over two.
 
 Timing rules
 ~~~~~~~~~~~~
@@ -113,14 +117,62 @@ stage takes four cycles: read and syndrome, correction and chunk compares,
 field match, and merge with the incoming best. Visibility is kept apart from
 the slots in two SRAMs per tree, one per generation, read with stage 0.
 
+Overflow bank
+~~~~~~~~~~~~~
+
+``cla_ovf`` holds up to 512 rules in flops, each a slot word with a
+visibility bit per generation. It takes the stamped key straight from
+``cla_gen`` and compares every entry in one registered cycle, then folds
+the entries pairwise, one level of a 33-bit compare and a 2:1 select per
+cycle, and a delay line brings its best to ``cla_res`` in the same cycle as
+the trees' bests. Each entry keeps its syndrome in a register that a write
+loads from the write bus and that otherwise follows the stored word, so the
+compare cycle only decodes it and a single-bit error is corrected before the
+compare. A flop upset is seen from the next cycle on, and a key that meets
+the entry in the cycle of the upset fails closed. The memory clear writes one
+entry per cycle, so no storage flop needs a reset.
+
 Resolve and result
 ~~~~~~~~~~~~~~~~~~
 
-``cla_res`` takes the lowest ``{priority, rule id}`` over the trees in two
-cycles, reads the action record, turns an error into the fail-closed result
-and pushes the result into the FIFO. The FIFO depth is the next power of two
-at or above the latency plus the credit loop plus one (64 for the default
-build), and an assertion checks that relation for every build.
+``cla_res`` takes the lowest ``{priority, rule id}`` over the trees and the
+bank in two cycles (the bank counts as one more tree after the last), reads
+the action record, turns an error into the fail-closed result, and sends the
+counter index (the rule's action index, the default action's, or
+``FAIL_COUNTER`` on an error) to ``cla_ctr``. The hit count comes back four
+cycles later and the result enters the FIFO. The FIFO depth is the next
+power of two at or above the latency plus the credit loop plus one (128 for
+the default build), and an assertion checks that relation for every build.
+The action SRAM and its access register sit in ``cla_res_action``.
+
+Counters
+~~~~~~~~
+
+``cla_ctr`` keeps each counter pair in two single-port copies. Slots
+alternate between the copies by cycle, key or no key, and the copy of a key
+is the parity of the cycle in which it was accepted. A copy reads in its own
+slots and writes the updated pair three cycles later, in a slot of the other
+copy, so each copy does one read-modify-write every two cycles. The only
+read that can miss a write is the one two cycles after a read of the same
+pair in the same copy, so one forwarding path (from the write stage to the
+add stage) covers every distance. The add is split: the low halves are added
+next to the high halves plus one, and the carry picks in the next cycle, so
+correction and a 48-bit add never sit in one cycle. Host reads, readbacks
+and scrubs ride the same pipe in slots without a lookup. A Murphi model of the
+pipeline checks it cycle by cycle (:doc:`ctr_model`).
+
+Scrubber
+~~~~~~~~
+
+``cla_ecc`` walks every table word, one walk per table unit, with at most one
+scrub in flight per unit, and issues scrub operations through ``cla_gen``
+behind host operations. A table unit reads the word in a free cycle like a
+readback and writes back a corrected word in its next free cycle while its
+access register stays busy, so a host write to the same word lands either
+before the scrub read or after the write-back. A host operation cancels a
+scrub that has not read yet. When a counter scrub waits for a slot of one
+copy and a natural gap of the other parity goes by, ``cla_gen`` holds the key
+port for the next cycle; that is the only slot a scrub takes from keys.
 
 Generations and table access
 ----------------------------
@@ -140,8 +192,8 @@ earlier operation has been applied and then flips ``C`` between two key
 slots. The generation protocol was model-checked before the RTL was written
 (:doc:`gen_model`).
 
-Every table unit (each tree, each bucket unit, the action table in
-``cla_res``) has one access register. ``cla_gen`` issues one operation at a
+Every table unit (each tree, each bucket unit, the action table, the
+counters and the overflow bank) has one access register. ``cla_gen`` issues one operation at a
 time, in ring order, to the unit that owns the table, and the unit applies it
 in the first cycle in which the SRAMs it touches have no lookup, then reports
 done with read data. Free
@@ -162,11 +214,16 @@ Departures from the plan
   plan's "resume after that descriptor" ran a ``COMMIT`` twice when a later
   descriptor had already executed, and restarting "at the next descriptor"
   skipped a failed write (:doc:`design_review`, rows 13 and 14).
-* Overflow entries will carry SECDED check bits (row 15), and a counter
-  scrub waiting for the other parity will hold the key port for one cycle
-  after a natural gap (row 16). Neither unit is built yet.
-* ``cla_gen`` keeps one table operation outstanding at a time instead of one
-  per unit. Ring order across units then holds without a reorder buffer for
+* Overflow entries carry SECDED check bits (row 15), and a counter scrub
+  waiting for the other parity holds the key port for one cycle after a
+  natural gap (row 16).
+* Root registers carry SECDED check bits like every other table word, so the
+  scrubber and the ECC inject register reach them.
+* The counter copy of a key is fixed by the parity of its acceptance cycle,
+  which the specification states, so the testbench can predict every hit
+  count.
+* ``cla_gen`` keeps one host operation outstanding at a time instead of one
+  per unit (scrubs may be outstanding at several units at once). Ring order across units then holds without a reorder buffer for
   completions, and a ``COMMIT`` only has to wait for that one operation. The
   write-rate target is met this way (:doc:`test_plan_host`).
 * Root select has a cycle of its own (see the pipeline table). The first walk
@@ -175,9 +232,3 @@ Departures from the plan
 * The register block answers a request one cycle after it accepts it, and the
   engine computes ring addresses ahead of use; both were needed for timing
   (:doc:`timing`).
-
-Not built yet
--------------
-
-The overflow bank, the counters and the scrubber are not in this release; the
-README's known-issues list names them.

@@ -44,7 +44,8 @@ list when it fails.
      - high
      - Only host operations force slots. Scrubs use natural gaps, and a host
        operation displaces a scrub that has not read yet.
-     - Not built yet (no scrubber). The rule is in the specification.
+     - ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit); the top-level
+       tests are listed in :doc:`test_plan`.
    * - 4
      - SECDED correction, an 8:1 field select and a compare in one cycle take
        about 2.8 ns at the slow corner against 1.667 ns.
@@ -69,8 +70,10 @@ list when it fails.
        counter.
      - medium
      - The counter update starts after the action word is corrected.
-     - Not built yet (no counters). The action part is covered by
-       ``finding11_malformed``.
+     - ``ctr_ecc_inject`` and ``finding11_malformed`` (top level), which check
+       the ``FAIL_COUNTER`` index and the counter sums after uncorrectable
+       words; ``res_random`` (unit) checks the counter index of every error
+       result.
    * - 7
      - A result FIFO sized to the latency alone has no room for the credit
        loop and stalls every 65 keys.
@@ -85,8 +88,9 @@ list when it fails.
      - high
      - The engine keeps executed completions until their write responses
        arrive, rewrites them on restart and resumes after them.
-     - ``host_cpl_error``, ``host_case_commit_twice`` (top level) and
-       ``upd_case_a`` (unit). The read-and-clear part waits for the counters.
+     - ``host_cpl_error``, ``host_case_commit_twice`` and
+       ``ctr_slverr_resume`` (top level), ``upd_case_a`` and ``upd_ctr_kept``
+       (unit).
    * - 9
      - With keys in 119 of 120 cycles, a write after a ``COMMIT`` waits for
        the drain and then for a gap, up to about 195 cycles.
@@ -101,7 +105,8 @@ list when it fails.
      - medium
      - A forced share takes two adjacent slots while a counter operation
        waits.
-     - Not built yet (no counters).
+     - ``ctr_read_clear_traffic`` (top level, keys in 119 of 120 cycles and
+       on every cycle, with a stated bound), ``gen_ctr_share`` (unit).
    * - 11
      - An out-of-range child index or level was missing from the malformed
        list, so the lookup silently missed.
@@ -138,15 +143,16 @@ list when it fails.
      - Overflow entries carry no ECC, so a flipped bit in a DENY entry lets a
        lower-priority PERMIT win with no error raised.
      - high
-     - Overflow entries will carry SECDED check bits, be corrected in the
-       compare pipeline, fail closed when uncorrectable and be scrubbed.
-     - Not built yet (no overflow bank). The rule is in the specification
-       and the case in the test plan.
+     - Overflow entries carry SECDED check bits, are corrected before the
+       compare, fail closed when uncorrectable and are scrubbed.
+     - ``ovf_ecc_inject`` (top level), ``ovf_ecc`` and ``ovf_ecc_seed2``
+       (unit).
    * - 16
      - With gaps every 120 cycles, all at one parity, the scrubber never
        reaches one counter copy.
      - medium
      - When a counter scrub waits for the other parity, the key port is held
        for the cycle after a natural gap.
-     - Not built yet (no counters, no scrubber). The rule is in the
-       specification and the case in the test plan.
+     - ``gen_parity_hold`` and ``ctr_scrub_wait`` (unit), and the
+       scrubber's pass at keys in 119 of 120 cycles (``ecc_pass_time``,
+       unit).

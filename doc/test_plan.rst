@@ -8,8 +8,13 @@ reference model of the testbench (:doc:`testbench`), which is written from
 testbenches. The command-engine tests are described in :doc:`test_plan_host`.
 Cover points are checked by the tests themselves: a test fails when the
 situation it exists for did not occur (for example, ``bkt_random`` fails
-unless it saw hits, misses, errors and ties). Line and branch coverage in
-Verilator is not measured yet.
+unless it saw hits, misses, errors and ties). Line and branch coverage of
+``rtl/`` is measured by ``make coverage``, which runs every top-level test of
+the list in Verilator (see `Coverage`_).
+
+Every top-level lookup test also checks the counters: the hit field of every
+result, and at the end a ``CTR_RD`` of every counter the test reached, whose
+sum must equal the model's count of hits (:doc:`testbench`).
 
 Features and tests
 ------------------
@@ -42,6 +47,19 @@ Table access under traffic             ``tree_access_under_traffic``,           
 ECC and malformed tables               ``finding11_malformed``, ``tree_ecc``,          Single and double errors in node,
                                        ``tree_malformed``, ``bkt_ecc``,                slot and action words; every case of
                                        ``upd_read_ecc``, ``common_ecc``                the malformed list
+Counters                               ``ctr_repeat_hits``,                            Hits at distances 1 to 16 in one and
+                                       ``ctr_read_clear_traffic``,                     both copies with read-and-clear
+                                       ``ctr_slverr_resume``, ``ctr_tbl_rd``,          between them, reads under keys in
+                                       ``ctr_ecc_inject``, ``host_write_rate``,        119 of 120 cycles and every cycle,
+                                       every lookup test                               a kept ``CTR_RD`` completion, copy
+                                                                                       readback, ``FAIL_COUNTER`` hits,
+                                                                                       corrected and uncorrectable copies
+Overflow bank                          ``ovf_directed``, ``ovf_range``,                Bank wins and loses on priority and
+                                       ``ovf_epochs``, ``ovf_ecc_inject``              on rule id, exact ties, entries
+                                                                                       past the bank, inserts and deletes
+                                                                                       per generation, single and double
+                                                                                       errors in an entry and a visibility
+                                                                                       bit
 Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See :doc:`test_plan_host`
 Registers and header                   ``regs_header``, ``csr_first_cycle``            Header values equal the RTL's
 Shared pieces                          ``common_ecc``, ``common_ram``,                 Every single-bit error, macro tiling,
@@ -50,16 +68,288 @@ Table builder                          ``builder_unit``, ``builder_fit``        
                                                                                        fit targets
 =====================================  ==============================================  ======================================
 
+Counter and overflow tests
+--------------------------
+
+``ctr_repeat_hits`` sends keys on every cycle in which every ``d``-th key hits
+counter ``HOT_A`` of ``counters.desc`` (0x100), for ``d`` from 1 to 16, so
+the repeated hits fall in one copy (even ``d``) or alternate between the
+copies (odd ``d``). Two read-and-clears of ``HOT_A`` and a plain read of
+``HOT_B`` run during each distance. Then the same distances again with only
+``HOT_A`` keys and ``d - 1`` idle cycles between them, so the reads take the
+gaps. Every hit field, every sum and the final totals are checked.
+
+``ctr_read_clear_traffic`` first times four ``CTR_RD`` on an idle block,
+from the doorbell to the completion write. With keys in 119 of 120 cycles,
+and then on every cycle, it times 16 reads and clears of the two hot
+counters. A read must end within the idle time plus ``UPD_SHARE`` plus
+``LATENCY`` cycles, because the forced pair of slots comes within
+``UPD_SHARE`` cycles and reaches the counters with the keys. It prints
+``MEASURE ctr_read_idle``, ``ctr_read_119_of_120`` and
+``ctr_read_every_cycle``. ``+UPD_SHARE=<n>`` changes the share.
+
+``ctr_slverr_resume`` answers the completion write of a read-and-clear with
+SLVERR while keys hit the counter. ``SAVED_CPL`` must hold the completion,
+hits go on for 2,000 cycles during the halt, and after ``RESUME`` the same
+completion must arrive exactly once. A second clear would lose the hits of
+the halt, which the final sums would show.
+
+``ctr_tbl_rd`` reads both copies of four counters with the keys drained (the
+model knows each copy exactly), then eight more while keys run, and expects
+``RANGE`` for copy 2, for counter 8,192 in ``TBL_RD`` and for ``CTR_RD`` of
+counter 8,192.
+
+``ctr_ecc_inject`` clears ``HOT_A`` with a double-bit injection and rewrites
+``HOT_B`` with a single-bit one. The first hit of each ``HOT_A`` copy must
+restart it (hit 1, ``error`` set, rule and action kept) with a
+``COUNTER_ECC`` entry, and the first hit of each ``HOT_B`` copy counts as
+corrected with a ``LOOKUP_CORR`` entry. A ``CTR_RD`` that then finds both
+copies uncorrectable must add zero, set ``ecc_uncorrectable`` and log
+``READ_ECC``. ``ECC_CORR_CNT``, ``ECC_UNCORR_CNT`` and the counter table's
+``ECC_CORR_T`` and ``ECC_UNCORR_T`` are checked after each step.
+
+The overflow tests read ``OVF_ENTRIES`` from ``BUILD1`` and adapt. With no
+bank every ``OVF_WR`` and overflow readback must halt the ring with
+``RANGE``, and the lookups see only the trees.
+
+``ovf_directed`` holds four tree rules told apart by DP and ten bank entries
+(among them entry 0 and the last two of the bank): a bank rule that wins on
+priority and one that loses, equal priorities decided by rule id in both
+directions, an exact ``{prio, rule_id}`` tie between a tree and the bank
+(the tree's action must come back), an exact tie of two entries (the lower
+entry wins), a bank hit where no tree rule matches, a tree hit where no bank
+rule matches, an entry visible only in the other generation and an invalid
+one. Every key names the rule the test expects, so the test checks the
+model as well as the design.
+
+``ovf_range`` refuses ``OVF_WR`` at entry ``OVF_ENTRIES`` and past it, at
+entry 1023, with neither flag, and ``TBL_RD`` of entry ``OVF_ENTRIES``, each
+with its halt and error-log entry, and writes and reads back the last entry.
+
+``ovf_epochs`` keeps the twelve-rule table in both generations and, over
+eight ``COMMIT`` rounds under random traffic, inserts and deletes 24 pool
+entries in the generation being prepared. A new rule is written only into
+an entry the current generation cannot see, as the host must. Keys are aimed
+at the tree rules and the pool's rules.
+
+``ovf_ecc_inject`` writes an entry ``A`` with a single-bit injection (every
+lookup of its generation is then a corrected one: ``ECC_CORR_CNT``,
+``ECC_CORR_T[OVF]`` and eight ``LOOKUP_CORR`` log entries) and an entry ``B``
+with a double-bit injection (every lookup of the generation that sees it
+fails closed: ``ECC_UNCORR_CNT``, ``ECC_UNCORR_T[OVF]`` and 16
+``LOOKUP_ECC`` entries naming tree ``NUM_TREES``, table 7, entry ``B`` and
+the generation). It then checks that a generation that does not see the
+broken entry is unaffected, rewrites ``B``, and injects a double-bit error
+into one visibility bit of ``B``, which must count as set.
+
+Coverage
+--------
+
+``make coverage`` builds ``cla_tb`` in Verilator with line coverage, which
+also places a point on every branch, runs the top-level tests of the list on the default build, merges
+the runs with ``verilator_coverage`` and prints one line for lines and one
+for branches of ``rtl/``, each ``PASS`` or ``FAIL`` against 90%. A source
+line or branch counts as covered when any instance covered it. The files
+left out are listed with their reasons in ``dv/tests/coverage_exclusions.txt``
+(the SRAM macro models). ``build/coverage/<build>/coverage_by_file.txt``
+gives the figures per file and ``annotated/`` the annotated sources. The
+test plan has no cover groups, so user coverage is not collected.
+
+The figures have not been measured yet. The instrumented model of the
+default build is about 370 MB of C++, and its compile did not finish on a
+shared machine within the time it was given.
+
+Results
+-------
+
+The whole list of the default build ran once in the simulator after the
+counter and overflow tests were added: 100 tests passed, the known failure
+``builder_fit`` failed as listed, and two tests failed. ``host_write_rate``
+fails with the counter reads in the mix (see :doc:`test_plan_host`).
+``builder_update`` failed on a testbench fault, since fixed and passed
+again: a case file that gives an action name a new index in a later build
+resolved the name with its last index in every epoch, so the counter index
+was wrong in the middle build.
+
+The counter and overflow tests also ran alone on other builds, and all
+passed:
+
+======================================  =========================================
+Build                                   Tests
+======================================  =========================================
+``ipv4``, 4 trees, 12, 8, no bank       ``ovf_directed``, ``ovf_range``,
+                                        ``ovf_epochs``, ``ovf_ecc_inject``
+``ipv4``, 4 trees, 12, 8, 512 entries   ``ovf_directed``, ``ovf_range``,
+                                        ``ovf_epochs``, ``ovf_ecc_inject``
+``ipv4``, 1 tree, 20, 16                ``ctr_repeat_hits``,
+                                        ``ctr_read_clear_traffic``,
+                                        ``ovf_directed``
+======================================  =========================================
+
+``ctr_read_clear_traffic`` measured 34 cycles from the doorbell to the
+completion write of a ``CTR_RD`` with no keys, and at most 118 (keys in 119
+of 120 cycles) and 117 (keys on every cycle) on the default build, against a
+bound of 130. On the build of 20 levels (latency 96) they were 148 and 150, against
+a bound of 162.
+
 Not covered yet
 ---------------
 
-* The overflow bank, the counters and the scrubber are not built. Their cases
-  stay in the plan: an overflow entry with a flipped bit must be corrected
-  or fail closed (design review row 15), a counter scrub must reach both
-  copies under gaps of one parity (row 16), repeated hits on one counter at
-  forwarding distance with a read-and-clear between them, a scrub write-back
-  racing a host write to the same word, and ``CTR_RD`` under keys in 119 of
-  120 cycles (row 10).
-* The formal proofs of the write interlock and of in-order delivery are not
-  written.
-* Line and branch coverage, and the testbench in Verilator, are not run.
+* The formal proofs (``make formal``, see :doc:`formal`) cover the write
+  interlock of ``cla_gen`` and the order of the credit loop and the result
+  FIFO, not the tree, bucket and resolver pipelines, whose order rests on
+  the fixed latency that the simulation checks on every key.
+* The scrub write-back racing a host write is placed exactly in both orders
+  only in the unit testbenches of the tree and bucket units; the top-level
+  ``ecc_scrub_race`` makes the race likely but cannot show that both orders
+  occurred.
+
+ECC, scrubber and key-profile tests
+-----------------------------------
+
+The ECC tests (``dv/tb/cla_tests_ecc.sv``) break one word at a time with
+``ECC_INJECT`` and predict every count, log entry and result from
+:doc:`interface` and :doc:`ecc`. Most of them load the same table in tree 0:
+root node 0:0 cuts DP at 1000 into leaf 9 (slots 0 and 1 of bucket 5) and
+leaf 10 (slot 1 only), slot 0 holds rule 1 (DP 0 to 1000, action 0x40),
+slot 1 holds rule 2 (DP 800 to 30000, action 0x42), misses take action 0x41
+and overflow entry 3 holds rule 3 (DP 40000 to 50000, action 0x40). A key
+with DP up to 1000 therefore reads every word of the table, and a key above
+1000 reads all but leaf 9, slot 0 and action 0x40. The expected syndrome is
+that of segment 0 after the injection: one flipped data bit 0 gives
+``3 | 1 << r`` (0x83 for a 64-bit segment, 0x43 for a 30- or 32-bit word,
+0x23 for a root, 0x07 for a visibility bit), two flipped bits give 0x06, or
+0x02 for a one-bit word.
+
+==========================  ===================================================
+Test                        What it checks
+==========================  ===================================================
+``ecc_lookup_single``       For each table kind (node, base, leaf, root, slot,
+                            visibility, action, overflow entry, overflow
+                            visibility bit, counter through ``CTR_RD``), ten
+                            keys 21 cycles apart after a single-bit injection.
+                            Results are exact, ``ECC_CORR_CNT`` and
+                            ``ECC_CORR_T[k]`` count the lookups that read the
+                            word (two for a counter, whose first hit in each
+                            copy writes it back), no other table counts, and
+                            the log holds one ``LOOKUP_CORR`` per lookup up to
+                            eight, with ``OVERFLOW`` beyond, each naming the
+                            word and its syndrome.
+``ecc_lookup_double``       The same with a double-bit injection: the readers
+                            fail closed and count on ``FAIL_COUNTER``
+                            (``ACTION_ECC`` for the action, ``COUNTER_ECC``
+                            with a restart at 1 for a counter, ``LOOKUP_ECC``
+                            otherwise), ``ECC_UNCORR_CNT`` and
+                            ``ECC_UNCORR_T[k]`` count them.
+``ecc_scrub_words``         Single-bit errors in 11 words and double-bit errors
+                            in 11 others that no key reads, every table kind,
+                            both counter copies. One scrub pass without keys
+                            must log each once (``SCRUB_CORR`` or
+                            ``SCRUB_ECC``), count it in ``ECC_CORR_T`` or
+                            ``ECC_UNCORR_T`` and not in ``ECC_CORR_CNT`` or
+                            ``ECC_UNCORR_CNT``. A readback then shows the
+                            corrected words clean and the others still
+                            uncorrectable, the host rewrites those, and a
+                            second pass logs nothing.
+``ecc_burst``               An uncorrectable slot 0 of bucket 5 under 20,000
+                            keys on every cycle with the consumer ready. Only
+                            the keys with DP up to 1000 fail (keys through
+                            leaf 10 use the same bucket but not slot 0), no
+                            stall and no bubble, 16 ``LOOKUP_ECC`` entries and
+                            ``OVERFLOW``.
+``ecc_scrub_rate``          The scrubber on with 100,000 keys on every cycle
+                            and the consumer ready: no input stall, no result
+                            bubble. Then a host operation to each kind of unit
+                            while keys keep every cycle busy, each of which
+                            must complete.
+``ecc_scrub_reset``         Reset at a random point of a pass with keys
+                            flowing, a ``SCRUB_CTRL`` read in the first cycle
+                            after it, reset values of the scrub and ECC
+                            registers, a key offered from the first cycle,
+                            then the scrubber on the reloaded table.
+``ecc_scrub_race``          Host rewrites of visibility words that hold a
+                            single-bit error, timed against the scrubber
+                            (below).
+``ecc_scrub_pass``          A whole pass with keys in 119 of 120 cycles, with
+                            both copies of counter 0x600 corrected on the way
+                            (below).
+``key_profile_edges``       All eight profiles reprogrammed, profile 0
+                            included, and keys choosing one at random: the key
+                            packed against bit 511, one-bit fields, fields one
+                            bit short, ``WIDTH`` up to 255 (cut to the field),
+                            fields that start at bit 511 or run past it, empty
+                            fields and overlaps.
+``key_profile_switch``      One profile register rewritten between keys, for
+                            every field, out to the top of the header vector
+                            and back.
+==========================  ===================================================
+
+Some location fields of a log entry are not defined by :doc:`interface` for
+every table, and the tests leave them unchecked: the generation of shared
+words, the stage of leaves, visibility words and roots, the index of roots,
+and the tree of actions and counters.
+
+In ``key_profile_switch`` the keys of the changed profile that are accepted
+between the write and the second edge after its response carry the field at
+both the old and the new place, so either value gives the same result. The
+model takes the new value once every earlier key has its result, and the
+first key that tells the values apart is offered for that second edge. The
+test fails if no key told them apart.
+
+Scrub pass bound
+~~~~~~~~~~~~~~~~
+
+``ecc_scrub_pass`` sends keys that miss every tree, so they use only the
+action record of ``DEFAULT_ACTION`` and the counters. A memory that keys use
+is free only in a key gap, once in 120 cycles, and the counter parity hold
+turns each gap into a slot of the copy that the waiting scrub needs. The
+bound is therefore 120 cycles for each action and counter word plus four
+corrected ones, on top of eight cycles for every word of the pass without
+keys, plus 20,000. On the smallest build (``PROFILE=min NUM_TREES=1
+NODE_STAGES=4 BUCKET_STAGES=2``) that is 4,116,496 cycles, and the pass took
+1,966,001 cycles, with 8,192 key slots taken by the parity hold. The pass
+cannot be shorter than about two million cycles on any build, because the
+8,192 counter pairs are fixed, so the test keeps a cycle limit of eight
+million (``+MAX_CYCLES``). The default build took 1,966,077 cycles for the
+same pass. Without keys, ``ecc_scrub_words`` took 296,956 cycles for the
+168,616 words of the default build.
+
+Scrub and host write race
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ecc_scrub_race`` builds a root node in tree 0 that cuts DP at 999, 1999
+and 2999 into four leaves, each on slot 0 of its own bucket, 64 buckets
+apart, in both generations. Every visibility word of those buckets is stored
+with a single-bit error. With keys in 119 of 120 cycles, ``INTERVAL = 0`` and
+generation 1 live, the test waits for ``SCRUB_POS`` to come within two words
+of the next target in generation 0, waits a random 0 to 240 cycles and
+rewrites the word from the ring to hide the rule. It then commits, keeps
+generation 0 live for 2,000 cycles and commits back, so that generation 0
+stays the one the host may write. A readback must show the host's word with
+no ECC flag, and every lookup of generation 0 after the write must miss
+where the rule was. A scrub write-back that landed after the host write
+would bring back the old corrected word, and both checks would fail.
+
+The top level cannot see when the scrub reads the word, so the test makes
+both orders likely but does not prove that it met either one. It prints how
+many writes followed a ``SCRUB_POS`` within two words of the target (four of
+four on the default build, where the scrubber then needed about 80 cycles
+per visibility word, so the random delay falls on both sides of the scrub).
+The exact orders (the host write before the scrub read, and after the
+write-back) are placed by the unit testbenches of the table units
+(``tree_scrub``, ``bkt_scrub``).
+
+Builds with fewer fields or stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The typed-in cases in ``dv/tests/cases`` use the ipv4 fields and up to
+eight bucket stages. On the ``min`` layout or with fewer than eight stages
+the top-level tests take them from ``dv/tests/cases/small`` instead. There,
+``four_rule.desc`` is Table 1 of the endpoint-cutting paper as a one-level
+tree whose root cuts DA three times, and ``four_rule_tree.desc`` is a
+two-level tree with a no-op level, both with at most two slots per leaf and
+the paper's three packets. ``twelve_rule`` is a new set of twelve rules on
+DA and DP in a four-level tree whose leaves need two slots, with thirteen
+keys worked out by hand. The rules of every case keep all their fields, so
+the same files also run on ipv4 and ipv6 builds with two stages.
+``counters`` is the same case in both folders.

@@ -8,7 +8,8 @@ with ``TBL_RD`` and compared with the data the descriptor carried, and
 lookups run against the model while the ring works, so a write that lands
 where it must not shows as a wrong result. Every completion is checked for
 its index, opcode and status in ring order, and for zero bits above the
-status.
+status (apart from the ECC flags of a readback and the sum of a
+``CTR_RD``, which the counter model checks).
 
 Halts are checked the same way in every test that provokes one: the halt
 code in ``STATUS.HALT_CODE``, ``INT_STATUS.HALT`` and ``o_irq`` with
@@ -37,9 +38,12 @@ Test                            What it checks
                                 base of a content-only write, the other generation). The
                                 node write with both flags goes to the last index of the
                                 last level, and the slot write to the last stage and the
-                                last bucket. ``OVF_WR``, ``CTR_RD`` and ``TBL_RD`` of
-                                ``OVF`` and ``COUNTER`` complete with ``NOT_BUILT``, write
-                                no readback block and do not halt.
+                                last bucket. An ``OVF_WR`` of generation 0 (after the
+                                ``COMMIT``) is read back with its slot word and visibility
+                                bits, both copies of two unused counters read back zero,
+                                and a ``CTR_RD`` of an unused counter returns a zero sum,
+                                all without a halt or a log entry. With no bank the
+                                ``OVF_WR`` is left out.
 ``host_errors``                 Refused descriptors (43 in the default build) on the
                                 twelve-rule table held in both generations: unknown
                                 opcodes, every ``RANGE`` case (tree, level, the index at
@@ -86,10 +90,12 @@ Test                            What it checks
                                 until ``CPL_CONS`` moves.
 ``host_write_rate``             Keys in 119 of every 120 cycles while 1,800 shared writes
                                 (``ACT_WR``, ``LEAF_WR`` and ``RULE_WR`` on tree 0, whose
-                                SRAMs the keys use) run with a ``COMMIT`` after every nine.
-                                The gap between the completion writes of two table writes
-                                must be at most 130 cycles. The test programs
-                                ``UPD_SHARE = 32`` and prints it.
+                                SRAMs the keys use) run with a read of the miss counter
+                                (cleared every other time) and a ``COMMIT`` after every
+                                nine. The gap between the completion writes of two table
+                                writes must be at most 130 cycles, the counter read
+                                included. The test programs ``UPD_SHARE = 32`` and prints
+                                it.
 ``host_reset_first_cycle``      A CSR write and then a read in the first cycle after reset,
                                 a read in the first cycle after another reset, and the
                                 rings set up with a doorbell long before the memory clear
@@ -98,8 +104,9 @@ Test                            What it checks
 ==============================  ===========================================================
 
 The write-rate test prints ``MEASURE write_gap_max`` and ``MEASURE
-upd_share``. ``+UPD_SHARE=<n>`` and ``+BLOCKS=<n>`` (nine writes and a
-``COMMIT`` each) change the share and the length of a run.
+upd_share``. ``+UPD_SHARE=<n>``, ``+BLOCKS=<n>`` (nine writes, the counter
+reads and a ``COMMIT`` each) and ``+CTR_READS=<n>`` (counter reads per
+block, 1 by default) change the share and the length of a run.
 
 Results
 -------
@@ -129,3 +136,11 @@ Build                        ``UPD_SHARE = 32``     ``UPD_SHARE = 64``
 
 With 64 the build of 20 levels (latency 92) misses the 130-cycle limit, so
 the test uses 32, which meets it on all three.
+
+Those figures were taken before the counters existed. With the counter
+reads in the mix, on the default build at latency 64 (seed 29), the longest
+gap was 139 cycles at ``UPD_SHARE = 32``, which fails the test, and 123 at
+``UPD_SHARE = 16``. Without them (``+CTR_READS=0``) it was 86. A counter read
+sits between two writes in ring order and waits for a forced pair of slots
+that reaches the counters only at the end of the pipeline, so the gap
+around it grows by about ``LATENCY`` cycles.

@@ -5,9 +5,14 @@ The testbench ``cla_tb`` (``dv/tb``) drives ``cla_top`` through models of the
 parser, the downstream consumer and the host, and checks every result against
 a transaction-level reference model written from :doc:`interface`. It runs in
 the simulator and in Verilator from the same sources, so it keeps to plain
-modules, tasks, classes and queues. A test is chosen with ``+TEST=<name>`` and
-ends with one line, ``TEST <name> PASSED checks=<n>`` or ``TEST <name> FAILED
-...``. The testbench takes its random seed from ``+SEED=<n>``
+modules, tasks, classes and queues. Two limits of Verilator shape the code.
+Where it does not inline a task that waits, it refuses the task's ``ref``
+arguments (``IMPURE``), so such a task passes its queues back as ``output``
+(``host_twelve_both``). An associative array that a forked process reads lives in the
+module, not in the task that forks, because the C++ that Verilator makes
+cannot write one that the fork has captured. A test is chosen with ``+TEST=<name>`` and
+ends with one line, ``TEST <name> PASSED checks=<n> results=<m>`` (``m``
+results compared) or ``TEST <name> FAILED ...``. The testbench takes its random seed from ``+SEED=<n>``
 only, so a run by hand names it there as well as in the simulator's seed
 option. Each line of ``dv/tests/tests.txt`` is ``<name> <kind> <seed>
 [plusargs]`` with a positive seed; kind ``top`` runs ``cla_tb`` with the
@@ -15,7 +20,11 @@ build parameters and ``+CASE_DIR`` set to the tables that ``make test`` has
 the table builder write for the build, ``unit:<dir>`` runs ``cla_<dir>_tb``
 at its own parameters, and ``py`` runs a Python script. A testbench fails on
 an unknown ``+TEST`` name. A failed test, a test that checked nothing and a hung test (the cycle
-watchdog, ``+MAX_CYCLES``) all exit non-zero.
+watchdog, ``+MAX_CYCLES``) all exit non-zero. The start-up check of the slot
+layout does not count as a check of the test. Every test that sends keys
+(all but the register and command-engine tests that name no key) must also
+have compared at least one result, so a lookup test whose keys never arrive
+fails even if its other checks pass.
 
 Files
 -----
@@ -34,6 +43,10 @@ File                       Contents
 ``cla_tb.sv``              Top: DUT, ring driver, helpers, dispatcher
 ``cla_tests_top.sv``       Lookup, reset, rate and update tests
 ``cla_tests_host.sv``      Command-engine tests
+``cla_tests_ctr.sv``       Counter tests
+``cla_tests_ovf.sv``       Overflow bank tests
+``cla_tests_ecc.sv``       ECC and scrubber tests
+``cla_tests_param.sv``     Key-profile tests, and the cases of small builds
 =========================  ==================================================
 
 Reference model and scoreboard
@@ -54,13 +67,73 @@ Two additions cover broken tables. An epoch can hold error regions (rules
 whose keys must give an error result) and uncorrectable action indices (an
 ``ACT_WR`` that took ``ECC_INJECT``).
 
-The scoreboard expects exactly one result per accepted key, in key order. A
-result may belong to any epoch from the one in force at the key's acceptance
+The overflow bank is kept as the host wrote it: a slot word per entry and a
+visibility bit per entry and generation, each with its ECC state (good,
+corrected, uncorrectable) from ``ECC_INJECT``. A ``COMMIT`` takes a snapshot
+of the entries that the new epoch's generation sees, lowest entry first. The
+lookup takes the best tree rule and the best bank entry, and the bank wins
+only with a strictly lower ``{prio, rule_id}``, so an exact tie goes to the
+trees and a tie inside the bank to the lower entry. An uncorrectable entry
+that is visible in the epoch's generation (an uncorrectable visibility bit
+counts as set) turns every lookup of the epoch into an error, and a
+corrected visible entry makes every lookup a corrected one.
+
+Every lookup counts on one counter index: the winning rule's action index,
+``DEFAULT_ACTION`` on a miss, ``FAIL_COUNTER`` on an error of the search or
+the action read. ``start_up`` programs ``FAIL_COUNTER`` to 0x1ffe so that
+error results never share a counter with an action. ``model.lookup_info``
+returns the counter index with the expected word, and the hooks for broken
+words are ``model.pending_errors`` (search errors in a key region),
+``model.write_action`` (uncorrectable action), ``model.write_ovf`` (entry
+state) and ``model.counters.set_state`` (a counter copy corrected or
+uncorrectable by other means than ``ECC_INJECT``).
+
+Counter model
+-------------
+
+The counter model keeps both copies of every pair. A key accepted at cycle
+``t`` counts in the copy given by the parity of its edge number, where edge
+0 is the first edge after ``apply_reset`` releases ``i_rst_n``
+(``sb.copy_of``). Each result's hit field must be the packet count of that
+copy after the hit, and the model adds one packet and the key's length.
+
+A ``CTR_RD`` or a ``TBL_RD`` of a counter takes effect at one point in each
+copy's stream of hits, which the ports do not show. The model therefore keeps
+a small set of hypotheses per copy while a read is open: for every way the
+hits seen since the read was placed on the ring can fall around it, the value
+the read takes and the value after it. Each result keeps only the
+hypotheses that explain its hit field. After a read-and-clear the first hit
+of the copy shows where the clear fell, because its hit field restarts at 1.
+The read settles once its completion has arrived and every key accepted
+before that cycle has its result. Its sum (or readback data) and ECC flags
+must then equal those of some pair of hypotheses of copies A and B, and only
+the hypotheses that agree with it go on.
+
+The hit field check is therefore exact for every result of a counter with no
+open read. While a read of that counter is open, a result is accepted if its
+hit field is the next count either before or after the read (the restart
+from zero for a clear), and the choice it makes binds every later result and
+the read's sum. A read with ``clear = 0`` cannot be placed by the hit fields,
+so its sum is accepted if it equals the copies' values at some point in each
+copy between the ``ring_submit`` and the settle, and nothing after it
+depends on the choice.
+
+``finish_test`` ends every lookup test with a ``CTR_RD`` (``clear = 0``) of
+every counter the test reached since its last reset, once all keys are
+drained, and checks the sums against the model like any other read. The
+result of these final reads is exact, because no key is in flight. It prints
+``counter sums`` with the number of counters read and their packets.
+
+The scoreboard expects exactly one result per accepted key, in key order,
+and counts each comparison in ``sb.result_checks``. A result may belong to
+any epoch from the one in force at the key's acceptance
 (the number of ``COMMIT`` completions seen by then) to the last ``COMMIT``
 behind a doorbell when the result leaves, whose parity is the result's
 ``gen`` bit and which is not older than the previous key's epoch. Among those
-it takes the oldest epoch whose expected word equals the result. Back-to-back
-``COMMIT`` descriptors are therefore legal.
+it takes the oldest epoch whose expected word equals the result, with the
+hit field masked (and the error bit, when the search itself gives no error,
+since a counter error sets it). The counter model then checks the hit field
+and the error bit. Back-to-back ``COMMIT`` descriptors are therefore legal.
 
 Models
 ------
@@ -68,7 +141,9 @@ Models
 The parser model (``u_parser``) sends the keys queued with ``push`` in one of
 four modes: every cycle, a pattern of ``pattern_on`` keys in every
 ``pattern_period`` cycles (119 of 120 by default), bursts with gaps, or a
-random chance per cycle. It follows the AXI rules and stamps each key with a
+random chance per cycle. A key whose ``gap`` field is ``n`` is offered only
+after ``n`` idle cycles, so it is accepted ``n + 1`` cycles after the key
+before it when the port is ready. It follows the AXI rules and stamps each key with a
 unique flow tag. The consumer model (``u_consumer``) is always ready, ready at
 random, or ready at random with long stalls, and ``hold`` forces ready low.
 
@@ -102,13 +177,25 @@ each new completion and writes ``CPL_CONS``. Every descriptor placed with
 ``ring_submit`` records the completion it must produce (its ring index,
 opcode and status), and completions must arrive in that order. A descriptor
 that sets ``expect_status`` (the ``status=`` token of the text form) expects
-that status instead of the usual one.
+that status instead of the usual one. The usual status is ``OK``, or
+``RANGE`` where the descriptor's address is past the build (an overflow
+entry at or above ``OVF_ENTRIES``, ``OVF_WR`` with neither flag, a counter
+index at or above 8,192, a counter copy above 1). A descriptor whose usual
+status is ``OK`` changes the model as it is placed: ``COMMIT``, ``ACT_WR``
+and ``OVF_WR`` change the pending epoch, and ``CTR_RD`` and ``TBL_RD`` of a
+counter open a read in the counter model. The completion of a ``CTR_RD`` is
+checked by the counter model, other completions must be zero above the
+status except the ECC flags of ``TBL_RD``.
 
 ======================================  ======================================
 Task or variable                        Use
 ======================================  ======================================
 ``start_up()``                          Reset, wait for the memory clear, set
-                                        up both rings and ``FAIL_ACTION``
+                                        up both rings, ``FAIL_ACTION`` and
+                                        ``FAIL_COUNTER``
+``arm_inject(value)``                   Write ``ECC_INJECT``; the model gives
+                                        it to the next executed write or
+                                        ``CTR_RD``
 ``ring_submit(desc)``                   Place one descriptor, waiting for room
 ``submit_text(line)``                   The same from one line of text form
 ``ring_doorbell()``                     Write ``CMD_PROD``
@@ -216,6 +303,46 @@ Test                                      What it checks
                                           typed-in twelve-rule tree)
 ``key_profiles``                          Non-identity profiles, all eight ids
 ``host_ring_wrap``, ``host_readback``     Ring wrap and a readback block
+``ctr_repeat_hits``                       Hits on one counter at distances 1
+                                          to 16, on every cycle and with idle
+                                          cycles between, and read-and-clear
+                                          between them
+``ctr_read_clear_traffic``                ``CTR_RD`` of hot counters under
+                                          keys in 119 of 120 cycles and on
+                                          every cycle, within a time bound
+``ctr_slverr_resume``                     SLVERR on the completion of a
+                                          read-and-clear, then ``RESUME``
+``ctr_tbl_rd``                            ``TBL_RD`` of each counter copy, and
+                                          the refused counter reads
+``ctr_ecc_inject``                        Counter words made corrected and
+                                          uncorrectable by ``CTR_RD`` with
+                                          ``ECC_INJECT``
+``ovf_directed``                          Bank against trees: priority, rule
+                                          id, exact ties, misses on each side
+``ovf_range``                             ``OVF_WR`` and ``TBL_RD`` past the
+                                          bank and ``OVF_WR`` with no flag
+``ovf_epochs``                            Inserts and deletes in both
+                                          generations across ``COMMIT``
+``ovf_ecc_inject``                        Single- and double-bit errors in an
+                                          entry and a visibility bit
 ========================================  ======================================
 
 A list entry named ``<test>_seed<n>`` runs ``<test>`` on its own seed.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` in
+Verilator. It builds ``cla_tb`` and the unit testbenches named in
+``COVERAGE_UNITS`` with ``--coverage-line``, runs the top-level tests and
+those units' tests with the seeds and plusargs of the test list, and merges
+the data with ``verilator_coverage``. Verilator places a point on every arm
+of an ``if`` or ``case``, and we count those as branches. A line counts as
+covered when any point on it was hit in any instance. The target prints a
+table per file and one PASS or FAIL line each for lines and branches against
+90%. Excluded files and functions are listed with their reasons in
+``dv/tests/coverage_exclusions.txt``. A design file with no points fails,
+and a failed test fails the target. On the default build the instrumented
+model is about 400 MB of C++, which took about 20 minutes to build on four
+jobs, and each test runs 13 to 20 times slower than in the simulator, so the
+whole run has not been made yet; the README gives the partial figures.
