@@ -66,6 +66,9 @@ module cla_regs_tb #(
   logic scrub_pass;
   logic [31:0] scrub_position;
 
+  // Lookup and readback ECC pulses
+  logic stat_corr, stat_uncorr, read_corr, read_uncorr;
+
   cla_csr #(
       .NUM_TREES    (NUM_TREES),
       .NODE_STAGES  (NODE_STAGES),
@@ -105,8 +108,8 @@ module cla_regs_tb #(
       .i_stat_lookup    (1'b0),
       .i_stat_hit       (1'b0),
       .i_stat_miss      (1'b0),
-      .i_stat_corr      (1'b0),
-      .i_stat_uncorr    (1'b0),
+      .i_stat_corr      (stat_corr),
+      .i_stat_uncorr    (stat_uncorr),
       .i_log_res_valid  (log_res_valid),
       .i_log_res        (log_res),
       .i_event_lookup   (event_lookup),
@@ -136,8 +139,8 @@ module cla_regs_tb #(
       .i_halt_code      (8'h0),
       .i_busy           (1'b0),
       .i_saved_cpl      ('0),
-      .i_read_corr      (1'b0),
-      .i_read_uncorr    (1'b0),
+      .i_read_corr      (read_corr),
+      .i_read_uncorr    (read_uncorr),
       .i_log_upd_valid  (log_upd_valid),
       .i_log_upd        (log_upd),
       .i_event_read     (event_read)
@@ -867,6 +870,58 @@ module cla_regs_tb #(
     expect_read("CLA_ECC_CORR_CNT", 32'd0);
   endtask
 
+  // ECC_CORR_CNT and ECC_UNCORR_CNT count lookups and reads, so a lookup and a
+  // readback that both report in one cycle add two
+  task automatic check_stat_counts();
+    int unsigned corr_count;
+    int unsigned uncorr_count;
+    int unsigned both_corr;
+    int unsigned both_uncorr;
+    write_reg("CLA_ECC_CORR_CNT", 32'h0);
+    write_reg("CLA_ECC_UNCORR_CNT", 32'h0);
+    corr_count = 0;
+    uncorr_count = 0;
+    both_corr = 0;
+    both_uncorr = 0;
+
+    // Every combination once, then all four together for two cycles
+    for (int pattern = 1; pattern < 18; pattern++) begin
+      @(negedge clk);
+      {stat_corr, read_corr, stat_uncorr, read_uncorr} = pattern < 16 ? 4'(pattern) : 4'hF;
+      corr_count += int'(stat_corr) + int'(read_corr);
+      uncorr_count += int'(stat_uncorr) + int'(read_uncorr);
+    end
+    @(negedge clk);
+    {stat_corr, read_corr, stat_uncorr, read_uncorr} = '0;
+    repeat (3) @(posedge clk);
+    expect_read("CLA_ECC_CORR_CNT", 32'(corr_count));
+    expect_read("CLA_ECC_UNCORR_CNT", 32'(uncorr_count));
+
+    // Random pulses, back to back
+    write_reg("CLA_ECC_CORR_CNT", 32'h0);
+    write_reg("CLA_ECC_UNCORR_CNT", 32'h0);
+    corr_count   = 0;
+    uncorr_count = 0;
+    for (int c = 0; c < 400; c++) begin
+      @(negedge clk);
+      {stat_corr, read_corr, stat_uncorr, read_uncorr} = 4'($urandom);
+      corr_count += int'(stat_corr) + int'(read_corr);
+      uncorr_count += int'(stat_uncorr) + int'(read_uncorr);
+      both_corr += int'(stat_corr && read_corr);
+      both_uncorr += int'(stat_uncorr && read_uncorr);
+    end
+    @(negedge clk);
+    {stat_corr, read_corr, stat_uncorr, read_uncorr} = '0;
+    repeat (3) @(posedge clk);
+    check(both_corr > 0 && both_uncorr > 0, "random pulses never met in one cycle");
+    expect_read("CLA_ECC_CORR_CNT", 32'(corr_count));
+    expect_read("CLA_ECC_UNCORR_CNT", 32'(uncorr_count));
+
+    // The pulses do not reach the per-table counts, which take the events
+    expect_read("CLA_ECC_CORR_T0", 32'(model_corr[0]));
+    expect_read("CLA_ECC_UNCORR_T0", 32'(model_uncorr[0]));
+  endtask
+
   task automatic check_scrub_registers();
     logic [31:0] data;
     logic [ 1:0] resp;
@@ -924,6 +979,10 @@ module cla_regs_tb #(
     rst_n = 1'b0;
     scrub_pass = 1'b0;
     scrub_position = '0;
+    stat_corr = 1'b0;
+    stat_uncorr = 1'b0;
+    read_corr = 1'b0;
+    read_uncorr = 1'b0;
     model_on = 1'b0;
     model_res_held = 1'b0;
     model_scrub_held = 1'b0;
@@ -945,6 +1004,7 @@ module cla_regs_tb #(
     check_log_order();
     check_log_random(30);
     check_table_counts();
+    check_stat_counts();
 
     if (errors == 0 && checks > 100) begin
       $display("PASS regs: %0d checks", checks);
