@@ -73,6 +73,7 @@ module cla_bkt_tb
   int unsigned count_tie;
   int unsigned count_ops;
   int unsigned longest_op;
+  int unsigned count_vis_contended;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -478,6 +479,8 @@ module cla_bkt_tb
   int blocked_bucket;
   bit op_busy;
   bit all_hits;
+  bit vis_op_busy;
+  bit vis_op_gen;
 
   task automatic run_op(input acc_op_t op, output acc_ret_t result);
     int waited;
@@ -600,7 +603,10 @@ module cla_bkt_tb
     op.gen = gen;
     op.index = 16'(b);
     op.read = 1'b1;
+    vis_op_busy = 1'b1;
+    vis_op_gen = gen;
     run_op(op, result);
+    vis_op_busy = 1'b0;
     expected = '0;
     expected.data[BUCKET_STAGES-1:0] = model_vis[gen][b];
     expected.corrected = model_vis_fault[gen][b] == 1;
@@ -687,6 +693,7 @@ module cla_bkt_tb
         endcase
       end
       expected = model_lookup(look, key, tie);
+      if (vis_op_busy && look.gen == vis_op_gen && look.hit && !look.error) count_vis_contended++;
       if (expected.hit) count_hit++;
       else if (expected.error) count_error++;
       else count_miss++;
@@ -843,7 +850,10 @@ module cla_bkt_tb
     fault = to_vis ? model_vis_fault[gen][b] : model_slot_fault[stage][b];
     bits = to_vis ? BUCKET_STAGES : SLOT_W;
     guard_bucket(b);
+    vis_op_busy = to_vis;
+    vis_op_gen = gen;
     run_op(scrub_op(to_vis, stage, gen, b), result);
+    vis_op_busy = 1'b0;
     check(result.corrected === (fault == 1) && result.uncorrectable === (fault == 2) &&
           !result.cancelled && result.syndrome === injected_syndrome(bits, fault), $sformatf(
           "scrub %s stage %0d gen %0d bucket %0d: flags %b%b%b syndrome %h, fault %0d",
@@ -968,10 +978,33 @@ module cla_bkt_tb
   endtask
 
   task automatic test_random();
+    int b;
+    bit gen;
     read_back(20);
     populate(24, INJECT_NONE);
     run_traffic(4000, 70, 20);
     read_back(60);
+
+    // Visibility reads and scrubs while keys of both generations keep the
+    // visibility SRAMs busy, each right behind a visibility write
+    load_percent = 95;
+    full_mask_percent = 50;
+    traffic_on = 1'b1;
+    for (int n = 0; n < 24; n++) begin
+      b = used_buckets[$urandom_range(used_buckets.size()-1)];
+      gen = 1'($urandom);
+      write_rule(0, b, 1'b0, 1'b1, gen, '0, random_vis(), INJECT_NONE);
+      read_vis(gen, b);
+      read_vis(!gen, used_buckets[$urandom_range(used_buckets.size()-1)]);
+      write_rule(0, b, 1'b0, 1'b1, !gen, '0, random_vis(), INJECT_NONE);
+      scrub_word(1'b1, 0, !gen, b);
+      read_vis(!gen, b);
+    end
+    traffic_on = 1'b0;
+    repeat (LAT + 2) @(negedge clk);
+    read_back(20);
+    check(count_vis_contended >= 100, $sformatf(
+          "visibility reads met %0d lookups of their generation", count_vis_contended));
   endtask
 
   task automatic test_ecc();
@@ -1035,6 +1068,8 @@ module cla_bkt_tb
     blocked_bucket = -1;
     op_busy = 1'b0;
     all_hits = 1'b0;
+    vis_op_busy = 1'b0;
+    vis_op_gen = 1'b0;
     acc_cancel = 1'b0;
     foreach (count_scrub[i]) count_scrub[i] = 0;
     load_percent = 0;
@@ -1062,6 +1097,8 @@ module cla_bkt_tb
     $display("MEASURE bkt_longest_op_cycles %0d", longest_op);
     $display("cla_bkt_tb %s: %0d hits, %0d misses, %0d errors, %0d corrected, %0d ties, %0d ops",
              test_name, count_hit, count_miss, count_error, count_corrected, count_tie, count_ops);
+    $display("  %0d lookups met a visibility read or scrub of their generation",
+             count_vis_contended);
     if (errors != 0) begin
       $fatal(1, "FAIL cla_bkt_tb %s: %0d of %0d checks failed", test_name, errors, checks);
     end

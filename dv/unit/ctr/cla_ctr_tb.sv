@@ -246,6 +246,7 @@ module cla_ctr_bench #(
   int unsigned           restarts;
   int unsigned           wraps;
   int unsigned           long_carries;
+  int unsigned           inject_wait_forwards;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -289,6 +290,7 @@ module cla_ctr_bench #(
     if (last_read[copy][index] == edge_index - 2) begin
       forwards++;
       if (host) host_forwards++;
+      if (!host && held && held_inject != INJECT_NONE) inject_wait_forwards++;
     end else if (last_read[copy][index] == edge_index - 4) begin
       far_forwards++;
       if (host) host_forwards++;
@@ -882,6 +884,33 @@ module cla_ctr_bench #(
         ));
   endtask
 
+  task automatic inject_wait_case(input int index, input int other, input inject_e inject,
+                                  input int copy, input bit own_hits);
+    mode = MODE_FILL;
+    idle(2);
+    counter_read(index, 1'b0, inject);
+    for (int n = 0; n < 12; n++) plan_slot(SLOT_HIT, -1, other, 40 + n);
+    plan_slot(SLOT_GAP, copy, 0, 0);
+    plan_slot(SLOT_GAP, -1, 0, 0);
+    for (int n = 0; n < 2; n++) plan_slot(SLOT_HIT, -1, own_hits ? index : other, 20 + n);
+    for (int n = 0; n < 8; n++) plan_slot(SLOT_HIT, -1, other, 60 + n);
+    plan_fill(4);
+    wait_idle();
+
+    mode = MODE_IDLE;
+    idle(4);
+    table_read(index, 1'b0);
+    wait_idle();
+    table_read(index, 1'b1);
+    wait_idle();
+    table_read(other, 1'b0);
+    wait_idle();
+    table_read(other, 1'b1);
+    wait_idle();
+    counter_read(index, 1'b0);
+    wait_idle();
+  endtask
+
   task automatic test_ecc();
     int index;
     index = hot_index[3];
@@ -946,6 +975,18 @@ module cla_ctr_bench #(
       end
     end
 
+    // An injecting counter read waits while hits on another counter forward
+    // from each other, then hits on its own counter follow its reads of both
+    // copies, or the other counter keeps forwarding. Only the words that the
+    // read wrote carry the flips, which table reads of each copy then show.
+    for (int kind = 0; kind <= 2; kind++) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        for (int own_hits = 0; own_hits < 2; own_hits++) begin
+          inject_wait_case(index, hot_index[4], inject_e'(kind), copy, own_hits);
+        end
+      end
+    end
+
     // A table read or scrub that finds a bad word does not write it, so a hit
     // two or four edges behind it must still see the error
     for (int copy = 0; copy < 2; copy++) begin
@@ -968,6 +1009,8 @@ module cla_ctr_bench #(
     mode = MODE_IDLE;
     drain_and_check();
     check(restarts >= 7, $sformatf("restart not covered: %0d restarts", restarts));
+    check(inject_wait_forwards >= 40, $sformatf(
+          "forwarding behind a waiting injecting read not covered: %0d", inject_wait_forwards));
   endtask
 
   task automatic test_reset();
@@ -1177,6 +1220,8 @@ module cla_ctr_bench #(
     $display(
         "delay %0d: %0d lookups, %0d host reads, %0d forwards, %0d far, %0d checks, %0d errors",
         DELAY, lookups, host_reads, forwards, far_forwards, checks, errors);
+    $display("delay %0d: %0d forwards behind a waiting injecting read", DELAY,
+             inject_wait_forwards);
     done = 1'b1;
   end
 

@@ -61,6 +61,42 @@ module cla_ovf_tb;
       .o_clear_done(clear_done)
   );
 
+  // A bank built with no entries runs beside the DUT in every test, so the
+  // zero-entry unit is checked on every build and not only on the corner
+  // build that sets OVF_ENTRIES to 0
+  logic empty_valid;
+  logic empty_gen;
+  logic [KEY_W-1:0] empty_key;
+  best_t empty_best;
+  logic empty_acc_valid;
+  acc_op_t empty_acc_op;
+  logic empty_acc_ready;
+  logic empty_acc_cancel;
+  logic empty_ret_valid;
+  acc_ret_t empty_ret;
+  logic empty_clear_done;
+
+  cla_ovf #(
+      .NUM_TREES    (NUM_TREES),
+      .NODE_STAGES  (NODE_STAGES),
+      .BUCKET_STAGES(BUCKET_STAGES),
+      .OVF_ENTRIES  (0)
+  ) u_empty (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_valid     (empty_valid),
+      .i_gen       (empty_gen),
+      .i_key       (empty_key),
+      .o_best      (empty_best),
+      .i_acc_valid (empty_acc_valid),
+      .i_acc_op    (empty_acc_op),
+      .o_acc_ready (empty_acc_ready),
+      .i_acc_cancel(empty_acc_cancel),
+      .o_ret_valid (empty_ret_valid),
+      .o_ret       (empty_ret),
+      .o_clear_done(empty_clear_done)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -82,6 +118,9 @@ module cla_ovf_tb;
   int unsigned count_cancelled;
   int unsigned count_write_back;
   int unsigned count_upset;
+  int unsigned count_empty_ops;
+  int unsigned count_empty_returns;
+  int unsigned count_empty_cancels;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -704,6 +743,91 @@ module cla_ovf_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bank without entries: every lookup misses, and every operation returns
+  // once, in the cycle after it was taken, with no data and no flags
+  // ---------------------------------------------------------------------------
+  bit empty_outstanding;
+  int empty_age;
+  bit empty_expect[RING];
+
+  task automatic empty_quiet();
+    empty_valid = 1'b0;
+    empty_gen = 1'b0;
+    empty_key = '0;
+    empty_acc_valid = 1'b0;
+    empty_acc_op = '0;
+    empty_acc_cancel = 1'b0;
+    empty_outstanding = 1'b0;
+    for (int i = 0; i < int'(RING); i++) empty_expect[i] = 1'b0;
+  endtask
+
+  task automatic empty_check();
+    best_t miss;
+    int slot;
+    slot = int'(cycle % longint'(RING));
+    miss = '0;
+    miss.valid = 1'b1;
+    if (empty_expect[slot]) begin
+      check(empty_best === miss, $sformatf("cycle %0d: empty bank best %p", cycle, empty_best));
+      empty_expect[slot] = 1'b0;
+    end else begin
+      check(empty_best.valid === 1'b0, $sformatf(
+            "cycle %0d: empty bank o_best.valid without a lookup", cycle));
+    end
+    check(empty_clear_done === 1'b1 || empty_acc_ready !== 1'b1,
+          "empty bank ready before its clear ended");
+
+    if (empty_outstanding) begin
+      empty_age++;
+      if (empty_ret_valid === 1'b1) begin
+        check(empty_age == 1, $sformatf("empty bank returned after %0d cycles", empty_age));
+        check(empty_ret === '0, $sformatf("empty bank return carries %p", empty_ret));
+        empty_outstanding = 1'b0;
+        count_empty_returns++;
+      end else begin
+        check(empty_acc_ready === 1'b0, "empty bank ready while an operation is outstanding");
+        if (empty_age > int'(OP_TIMEOUT)) begin
+          check(0, $sformatf("cycle %0d: empty bank operation never returned", cycle));
+          empty_outstanding = 1'b0;
+        end
+      end
+    end else begin
+      check(empty_ret_valid === 1'b0, $sformatf(
+            "cycle %0d: empty bank return without an operation", cycle));
+    end
+  endtask
+
+  task automatic empty_drive();
+    op_t op;
+    empty_acc_valid  = 1'b0;
+    empty_acc_cancel = 1'b0;
+    if (!empty_outstanding && empty_acc_ready === 1'b1 && $urandom_range(99) < 40) begin
+      op.kind = op_kind_e'($urandom_range(2));
+      op.index = $urandom_range(ENTRIES - 1);
+      op.write_a = 1'($urandom);
+      op.write_b = !op.write_a || 1'($urandom);
+      op.gen = 1'($urandom);
+      op.slot = random_slot(7, 3);
+      op.vis = 1'($urandom);
+      op.inject = inject_e'($urandom_range(2));
+      empty_acc_op = bus_op(op);
+      empty_acc_valid = 1'b1;
+      empty_outstanding = 1'b1;
+      empty_age = 0;
+      count_empty_ops++;
+    end else if (!empty_outstanding && $urandom_range(9) == 0) begin
+      // A cancel that meets no operation must not start a return
+      empty_acc_cancel = 1'b1;
+      count_empty_cancels++;
+    end
+
+    empty_valid = traffic_on && empty_clear_done === 1'b1 && $urandom_range(99) < 70;
+    empty_gen = 1'($urandom);
+    empty_key = random_key();
+    if (empty_valid) empty_expect[int'((cycle + longint'(LAT)) % longint'(RING))] = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // The cycle process
   // ---------------------------------------------------------------------------
   longint unsigned cycle;
@@ -852,6 +976,7 @@ module cla_ovf_tb;
     op_outstanding = 1'b0;
     window_open = 1'b0;
     for (int i = 0; i < int'(RING); i++) expect_count[i] = 0;
+    empty_quiet();
     wait (running);
     forever begin
       @(negedge clk);
@@ -860,6 +985,8 @@ module cla_ovf_tb;
         check_output();
         run_ops();
         drive_key();
+        empty_check();
+        empty_drive();
       end
       cycle++;
     end
@@ -881,6 +1008,7 @@ module cla_ovf_tb;
     window_open = 1'b0;
     op_queue.delete();
     for (int i = 0; i < int'(RING); i++) expect_count[i] = 0;
+    empty_quiet();
     model_clear();
     repeat (3) @(negedge clk);
   endtask
@@ -1153,6 +1281,9 @@ module cla_ovf_tb;
     count_cancelled = 0;
     count_write_back = 0;
     count_upset = 0;
+    count_empty_ops = 0;
+    count_empty_returns = 0;
+    count_empty_cancels = 0;
     load_percent = 0;
     hit_percent = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "ovf_random";
@@ -1182,6 +1313,8 @@ module cla_ovf_tb;
 
     // A run that never reached the outcomes it is about checked too little
     check(count_miss > 0, "no lookup missed");
+    check(count_empty_ops > 0 && count_empty_cancels > 0,
+          "empty bank saw no operation or no stray cancel");
     if (OVF_ENTRIES > 0) begin
       check(count_hit > 0, "no lookup hit");
       if (test_name == "ovf_random") check(count_either > 0, "no key met a write in flight");
@@ -1199,6 +1332,8 @@ module cla_ovf_tb;
     $display("  %0d keys during a write, %0d writes, %0d reads, %0d scrubs, %0d cancelled,",
              count_either, count_writes, count_reads, count_scrubs, count_cancelled);
     $display("  %0d keys failed closed on an upset", count_upset);
+    $display("  empty bank: %0d operations, %0d returns, %0d stray cancels", count_empty_ops,
+             count_empty_returns, count_empty_cancels);
     if (errors != 0) begin
       $fatal(1, "FAIL cla_ovf_tb %s: %0d of %0d checks failed", test_name, errors, checks);
     end
