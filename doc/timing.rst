@@ -63,26 +63,27 @@ release, with the overflow bank, the counters and the scrubber in place.
 =========================================  ====================
 Figure                                     Value
 =========================================  ====================
-Cells                                      1,131,240
-Registers                                  191,759
-Area                                       1,091,239 um\ :sup:`2`
-Worst setup slack, layout estimate         +10 ps
-Worst setup slack, ideal clock             -90.1 ps
-Total negative slack, ideal clock          -2,981.6 ps
-Failing endpoints, ideal clock             82
+Cells                                      1,128,918
+Registers                                  192,959
+Area                                       1,091,495 um\ :sup:`2`
+Worst setup slack, layout estimate         +1 ps
+Worst setup slack, ideal clock             -89.5 ps
+Total negative slack, ideal clock          -148.1 ps
+Failing endpoints, ideal clock             3
 =========================================  ====================
 
 The layout estimate meets the clock, so ``make synth`` passes. With ideal
-clocks and no buffer repair, 82 endpoints in three groups still miss it.
+clocks and no buffer repair, three endpoints of one group still miss it.
 
-* Register block (62 endpoints, -90.1 ps). The carry and saturation of the
-  32-bit ECC counts (``ECC_CORR_CNT`` and the per-table counts) miss into
-  their own registers, and the read data select misses by 25.9 ps.
-* Tree level, cycle 2 (-47.2 ps). The corrected base bits of the lookup fan
-  out into the range flags and low index sums of the children.
-* Tree level, cycle 1 (-12.0 ps). In levels 0 and 1, whose words are flops,
-  the read select and syndrome of the base word are late for the one-hot
-  syndrome registers.
+* Tree level, cycle 2 (-89.5 ps, -58.5 ps and -0.2 ps). The low index bits
+  of child 7 (``child_low_r``) in level 1 of tree 0 and level 7 of tree 2
+  are late. The corrected low three bits of the base word's node index and
+  leaf base each drive some 30 gates (the nine sums of the low bits and k,
+  and the range flags), and the path crosses two such nets without buffers,
+  about 540 ps of the cycle. The next step is to correct these six bits
+  from a flip that cycle 1 decodes, since cycle 1 has some 190 ps to spare,
+  and to keep that copy for the sums alone, so that the sums and the range
+  flags no longer load one net.
 
 Every other group meets the clock. The worst slack of each register group,
 with ideal clocks:
@@ -90,28 +91,103 @@ with ideal clocks:
 =========================================  =========  ============================================================
 Group                                      Slack      Worst path
 =========================================  =========  ============================================================
-Tree level, cycle 1 (read, syndrome)       -12.0 ps   level 1 flop read address to ``lookup_base_syndrome_r``
-Tree level, cycle 2 (correct, count, add)  -47.2 ps   ``base_syndrome_high_r`` to ``child_over_r`` (level 1)
-Tree level, cycle 3 (child select)         +147.0 ps  ``node_fail_r`` to the row select of level 8's node RAM
-Tree leaf                                  +216.2 ps  leaf RAM row select to ``leaf_syndrome_r``
-Bucket stage, cycle 1 (read, syndrome)     +15.1 ps   macro row select to ``syndrome_r``
-Bucket stage, cycle 2 (correct, compare)   +487.4 ps  ``syndrome_r`` to the range compare registers
-Bucket stage, cycle 3 (match, merge)       +31.5 ps   ``best_r`` of one stage to ``best_r`` of the next
-Bucket unit, other                         +15.1 ps   macro row select to ``syndrome_r``
-Command engine, fetch address add          +231.4 ps  ``fetch_index_r`` to ``ar_addr_r``
-Command engine, completion address adds    +434.6 ps  ``write_r`` to ``aw_addr_r``
-Command engine, any                        +71.8 ps   ``hdr_r`` to ``entry_page_next_r``
-Key extractor                              +559.7 ps  ``i_key_tuser`` to ``in_offset_r``
-Generation unit                            +492.1 ps  ``gen_r`` to ``queue_r``
-Resolver                                   +3.8 ps    ``i_res_tready`` to the result FIFO count
-Overflow bank                              +25.3 ps   pair ``best_r`` to the next level's ``best_r``
-Counters                                   +105.4 ps  counter RAM row select to ``s2_syndrome_low_r``
-Scrubber                                   +42.7 ps   ``gen_r`` of the generation unit to ``waiting_r``
-Register block                             -90.1 ps   ``corr_count_r`` bit 0 to bit 1
+Tree level, cycle 1 (read, syndrome)       +185.5 ps  level 1 one-hot read address to ``lookup_base_syndrome_r``
+Tree level, cycle 2 (correct, count, add)  -89.5 ps   ``base_syndrome_high_r`` to ``child_low_r`` (level 1)
+Tree level, cycle 3 (child select)         +246.4 ps  ``node_fail_r`` to the read row of level 3's node RAM
+Tree leaf                                  +412.0 ps  leaf RAM read row to ``leaf_syndrome_r``
+Bucket stage, cycle 1 (read, syndrome)     +244.5 ps  macro read row to ``syndrome_r``
+Bucket stage, cycle 2 (correct, compare)   +407.8 ps  ``syndrome_r`` to the range compare registers
+Bucket stage, cycle 3 (match, merge)       +82.3 ps   ``rule_id_r`` to ``best_r`` of the same stage
+Bucket unit, other                         +82.3 ps   ``rule_id_r`` to ``best_r`` of the same stage
+Command engine, fetch address add          +205.7 ps  ``fetch_index_r`` to ``ar_addr_r``
+Command engine, completion address adds    +624.1 ps  ``write_r`` to ``aw_addr_r``
+Command engine, any                        +39.1 ps   ``slot_r`` to ``entry_cpl_addr_r``
+Key extractor                              +555.9 ps  ``i_key_tuser`` to ``in_offset_r``
+Generation unit                            +438.6 ps  ``i_key_tvalid`` to ``ready_r``
+Resolver                                   +56.6 ps   ``i_res_tready`` to the result FIFO count
+Overflow bank                              +11.1 ps   ``best_r`` of one level to ``best_r`` of the next
+Counters                                   +185.0 ps  ``s2_syndrome_high_r`` to ``s3_byte_carry_r``
+Scrubber                                   +140.5 ps  ``o_scrub_done`` of the generation unit to ``word_r``
+Register block                             +186.8 ps  ``miss_count_r`` bit 0 to bit 31
 =========================================  =========  ============================================================
 
 Changes of this release
 -----------------------
+
+The run before these changes, of ``make synth`` on the same build, missed
+the clock by 90.1 ps with ideal clocks, at 82 endpoints (total -2,981.6 ps,
+layout estimate +10 ps). We changed the RTL of each path and kept every
+latency and every value that the ports show, cycle for cycle. Two attempts
+were run, and the table at the end of this section gives both.
+
+Register block counts
+  The saturating counts (``ECC_CORR_CNT``, ``ECC_UNCORR_CNT``, ``SCRUB_PASS``
+  and the 18 per-table counts) are now instances of ``cla_csr_count``. Only
+  the low 4 bits add in the cycle. The 28 bits above flip with the carry out
+  of the low bits, through a mask and an all-ones flag that registers work
+  out from the count of the cycle before. The mask is current whenever a
+  carry comes, because a carry leaves at most 2 in the low bits and a clear
+  at most 3, and at three events a cycle the low bits need at least four
+  cycles to carry again. An assertion checks it. The loop is now the 4-bit
+  add, the fan-out of the carry and one XOR. Before, the saturation select of
+  a 32-bit count waited for an AND of all its bits, which synthesis built as
+  a chain of some 20 gates.
+
+Register block read select
+  A read is decoded into one-hot selects when it is taken: one per register
+  of the first 47 words, one per per-table count and one for the profile
+  range. The cycle that reads then only gates and ORs the values. Before, the
+  registered word address fanned out to the decode of every register and
+  missed by 25.9 ps.
+
+Tree level, cycle 1
+  The flop form of ``cla_ram_sp`` has a parameter ``READ_ONE_HOT``, which the
+  tree levels set, and then registers its read address one-hot. The decode
+  moves ahead of the register, into cycle 3 of the level above. In levels 0
+  and 1 a decoded address line had driven some 35 select gates through one
+  inverter. The macro form now registers its read row one-hot for every RAM,
+  because the chip selects decode the row anyway, and a binary row put its
+  decode and a select line of some 250 loads ahead of the syndrome tree of
+  the bucket stages.
+
+Tree level, cycle 2
+  The range flags of the child counts test ``index + k >= depth`` for k from
+  0 to 8. Each test was a compare of the corrected index against its own
+  constant, repeated for every child level, and the levels were picked in a
+  chain. Now the index is compared once with the depth and once with the
+  depth less 8, and between the two the low three bits of the index less
+  ``depth - 8`` give the flags of every k. The child levels are grouped into
+  classes of one depth (level 1, level 2, and levels 3 and up, which share
+  one depth by the sizing rule), and a class is picked by a range test of the
+  level. In the first attempt the levels were still picked one by one, and
+  cycle 2 missed by 203.3 ps through that chain of selects.
+
+=========================================  ===========  ===========  ===========
+Group                                      Before       Attempt 1    Attempt 2
+=========================================  ===========  ===========  ===========
+Tree level, cycle 1                        -12.0 ps     +192.9 ps    +185.5 ps
+Tree level, cycle 2                        -47.2 ps     -203.3 ps    -89.5 ps
+Tree level, cycle 3                        +147.0 ps    +141.3 ps    +246.4 ps
+Bucket stage, cycle 1                      +15.1 ps     -56.2 ps     +244.5 ps
+Overflow bank                              +25.3 ps     -67.5 ps     +11.1 ps
+Register block                             -90.1 ps     +206.3 ps    +186.8 ps
+Worst, any path                            -90.1 ps     -203.3 ps    -89.5 ps
+Total negative slack                       -2,981.6 ps  -3,229.2 ps  -148.1 ps
+Failing endpoints                          82           89           3
+Layout estimate                            +10 ps       +7 ps        +1 ps
+=========================================  ===========  ===========  ===========
+
+Attempt 1 held the register block counts and read select, the one-hot read
+address of the flop form and the two compares per depth. Attempt 2 added the
+depth classes and the one-hot read row of the macro form, and is the RTL of
+this release. The bucket stage and the overflow bank, whose RTL attempt 1
+did not touch, moved with the run-to-run spread described below. The
+overflow bank's path is a compare of two best records that selects a
+record, with a fan-out of some 45 on the select, so it is the next one to
+watch.
+
+Earlier changes
+---------------
 
 The run before the changes below, also of ``make synth`` on the default
 build, missed the clock by -205.5 ps with ideal clocks, at 268 endpoints
@@ -155,8 +231,9 @@ Register block counts
   register of its own, so the event decode left the count's cycle. The
   saturating add builds the carries of bits 2 and up as a tree of ANDs, and
   the scrub pass count only selects its stepped value with the pass pulse.
-  The worst path moved from -205.5 ps to the -90.1 ps above, which is now the
-  saturation select of a count, with a fan-out of 32.
+  The worst path moved from -205.5 ps to -90.1 ps, the saturation select of
+  a count with a fan-out of 32. The counts have since been rebuilt, as
+  described above.
 
 =========================================  =============  ============
 Group                                      Before         After

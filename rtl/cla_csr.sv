@@ -167,7 +167,8 @@ module cla_csr
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
   // Corrected entries keep the upper half of the log free for the rest
   localparam int unsigned LOG_CORR_LIMIT = 8;
-  localparam int unsigned TABLE_SEL_W = $clog2(NUM_TABLES);
+  localparam int unsigned DIRECT_WORDS = 32'(A_SCRUB_POS) + 1;
+  localparam int unsigned TABLE_WORDS = 2 * NUM_TABLES;
   localparam int unsigned EVENT_SOURCES = 3;
   localparam int unsigned LOG_W = $bits(log_entry_t);
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -190,10 +191,6 @@ module cla_csr
     return word <= A_MISS_CNT_HI || (word >= A_SAVED_CPL0 && word <= A_SCRUB_POS) ||
         (word >= A_ECC_T_FIRST && word <= A_ECC_T_LAST) ||
         (word >= A_PROFILE_FIRST && word <= A_PROFILE_LAST);
-  endfunction
-
-  function automatic logic [TABLE_SEL_W-1:0] table_of(input logic [WORD_W-1:0] word);
-    return TABLE_SEL_W'((word - A_ECC_T_FIRST) >> 1);
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -229,6 +226,9 @@ module cla_csr
   logic                          read_ok_r;
   logic       [      WORD_W-1:0] read_word_r;
   logic                          read_log_r;
+  logic       [DIRECT_WORDS-1:0] read_direct_r;
+  logic       [ TABLE_WORDS-1:0] read_table_r;
+  logic                          read_profile_r;
 
   // Registers
   logic                          ring_en_r;
@@ -255,8 +255,8 @@ module cla_csr
   logic       [            15:0] scrub_interval_r;
 
   // Counters
-  logic       [            31:0] corr_count_r;
-  logic       [            31:0] uncorr_count_r;
+  logic       [            31:0] corr_count;
+  logic       [            31:0] uncorr_count;
   logic       [            63:0] lookup_count_r;
   logic       [            63:0] hit_count_r;
   logic       [            63:0] miss_count_r;
@@ -267,12 +267,12 @@ module cla_csr
   logic       [             1:0] uncorr_events;
   logic       [             1:0] corr_events_r;
   logic       [             1:0] uncorr_events_r;
-  logic       [            31:0] scrub_pass_r;
+  logic       [            31:0] scrub_pass;
   ecc_event_t                    table_events       [EVENT_SOURCES];
   logic                          scrub_corr_r;
   logic                          scrub_uncorr_r;
-  logic       [            31:0] table_corr_r       [   NUM_TABLES];
-  logic       [            31:0] table_uncorr_r     [   NUM_TABLES];
+  logic       [            31:0] table_corr         [   NUM_TABLES];
+  logic       [            31:0] table_uncorr       [   NUM_TABLES];
 
   // Error log
   logic                          log_overflow_r;
@@ -326,6 +326,10 @@ module cla_csr
       read_ok_r   <= read_ok;
       read_word_r <= read_word;
       read_log_r  <= read_ok && read_word == A_ERR_LOG_HI;
+      read_direct_r <= 32'(read_word) < DIRECT_WORDS ? DIRECT_WORDS'(1) << read_word : '0;
+      read_table_r <= read_word >= A_ECC_T_FIRST && read_word <= A_ECC_T_LAST ?
+          TABLE_WORDS'(1) << (read_word - A_ECC_T_FIRST) : '0;
+      read_profile_r <= read_word >= A_PROFILE_FIRST && read_word <= A_PROFILE_LAST;
     end
   end
 
@@ -364,69 +368,80 @@ module cla_csr
   assign o_csr_rresp  = rresp_r;
 
   // Read mux
+  //
+  // The read is decoded into one-hot selects when it is taken, so the word
+  // address does not fan out to every register in the cycle that reads. The
+  // case below has a constant word in every pass of the loop and only picks
+  // what each select gates.
   always_comb begin
     read_data = '0;
-    case (read_word_r)
-      A_ID:             read_data = BLOCK_ID;
-      A_BUILD0:         read_data = BUILD0;
-      A_BUILD1:         read_data = BUILD1;
-      A_BUILD2:         read_data = BUILD2;
-      A_CTRL:           read_data = {31'd0, ring_en_r};
-      A_STATUS:         read_data = {16'd0, i_halt_code, 5'd0, i_busy, i_halted, clear_done_r};
-      A_INT_STATUS:     read_data = 32'(int_status_r);
-      A_INT_ENABLE:     read_data = 32'(int_enable_r);
-      A_CMD_BASE_LO:    read_data = cmd_base_r[31:0];
-      A_CMD_BASE_HI:    read_data = cmd_base_r[63:32];
-      A_CMD_SIZE:       read_data = 32'(cmd_size_r);
-      A_CMD_PROD:       read_data = 32'(cmd_prod_r);
-      A_CMD_CONS:       read_data = 32'(cmd_cons_r);
-      A_CPL_BASE_LO:    read_data = cpl_base_r[31:0];
-      A_CPL_BASE_HI:    read_data = cpl_base_r[63:32];
-      A_CPL_SIZE:       read_data = 32'(cpl_size_r);
-      A_CPL_PROD:       read_data = 32'(cpl_prod_r);
-      A_CPL_CONS:       read_data = 32'(cpl_cons_r);
-      A_UPD_SHARE:      read_data = 32'(upd_share_r);
-      A_DEFAULT_ACTION: read_data = 32'(default_action_r);
-      A_FAIL_ACTION_LO: read_data = fail_action_r[31:0];
-      A_FAIL_ACTION_HI: read_data = fail_action_r[63:32];
-      A_FAIL_COUNTER:   read_data = 32'(fail_counter_r);
-      A_ECC_INJECT:     read_data = 32'(ecc_inject_r);
-      A_GEN:            read_data = 32'(i_gen);
-      A_LIVE0:          read_data = 32'(i_live0);
-      A_LIVE1:          read_data = 32'(i_live1);
-      A_ERR_LOG_STATUS: read_data = {log_overflow_r, 26'd0, log_count};
-      A_ERR_LOG_LO:     read_data = log_valid ? log_data[31:0] : '0;
-      A_ERR_LOG_HI:     read_data = log_valid ? log_data[63:32] : '0;
-      A_ECC_CORR_CNT:   read_data = corr_count_r;
-      A_ECC_UNCORR_CNT: read_data = uncorr_count_r;
-      A_LOOKUP_CNT_LO:  read_data = lookup_count_r[31:0];
-      A_LOOKUP_CNT_HI:  read_data = lookup_hi_r;
-      A_HIT_CNT_LO:     read_data = hit_count_r[31:0];
-      A_HIT_CNT_HI:     read_data = hit_hi_r;
-      A_MISS_CNT_LO:    read_data = miss_count_r[31:0];
-      A_MISS_CNT_HI:    read_data = miss_hi_r;
-      A_SCRUB_CTRL:     read_data = {scrub_interval_r, 15'd0, scrub_enable_r};
-      A_SCRUB_PASS:     read_data = scrub_pass_r;
-      A_SCRUB_POS:      read_data = i_scrub_position;
-      default: begin
-        if (read_word_r >= A_SAVED_CPL0 && read_word_r <= A_SAVED_CPL3) begin
-          read_data = i_saved_cpl[32*read_word_r[1:0]+:32];
-        end else if (read_word_r >= A_ECC_T_FIRST && read_word_r <= A_ECC_T_LAST) begin
-          for (int k = 0; k < NUM_TABLES; k++) begin
-            if (table_of(read_word_r) == TABLE_SEL_W'(k)) begin
-              read_data = read_word_r[0] ? table_uncorr_r[k] : table_corr_r[k];
-            end
+    for (int unsigned w = 0; w < DIRECT_WORDS; w++) begin
+      logic [31:0] value;
+      value = '0;
+      case (WORD_W'(w))
+        A_ID:             value = BLOCK_ID;
+        A_BUILD0:         value = BUILD0;
+        A_BUILD1:         value = BUILD1;
+        A_BUILD2:         value = BUILD2;
+        A_CTRL:           value = {31'd0, ring_en_r};
+        A_STATUS:         value = {16'd0, i_halt_code, 5'd0, i_busy, i_halted, clear_done_r};
+        A_INT_STATUS:     value = 32'(int_status_r);
+        A_INT_ENABLE:     value = 32'(int_enable_r);
+        A_CMD_BASE_LO:    value = cmd_base_r[31:0];
+        A_CMD_BASE_HI:    value = cmd_base_r[63:32];
+        A_CMD_SIZE:       value = 32'(cmd_size_r);
+        A_CMD_PROD:       value = 32'(cmd_prod_r);
+        A_CMD_CONS:       value = 32'(cmd_cons_r);
+        A_CPL_BASE_LO:    value = cpl_base_r[31:0];
+        A_CPL_BASE_HI:    value = cpl_base_r[63:32];
+        A_CPL_SIZE:       value = 32'(cpl_size_r);
+        A_CPL_PROD:       value = 32'(cpl_prod_r);
+        A_CPL_CONS:       value = 32'(cpl_cons_r);
+        A_UPD_SHARE:      value = 32'(upd_share_r);
+        A_DEFAULT_ACTION: value = 32'(default_action_r);
+        A_FAIL_ACTION_LO: value = fail_action_r[31:0];
+        A_FAIL_ACTION_HI: value = fail_action_r[63:32];
+        A_FAIL_COUNTER:   value = 32'(fail_counter_r);
+        A_ECC_INJECT:     value = 32'(ecc_inject_r);
+        A_GEN:            value = 32'(i_gen);
+        A_LIVE0:          value = 32'(i_live0);
+        A_LIVE1:          value = 32'(i_live1);
+        A_ERR_LOG_STATUS: value = {log_overflow_r, 26'd0, log_count};
+        A_ERR_LOG_LO:     value = log_valid ? log_data[31:0] : '0;
+        A_ERR_LOG_HI:     value = log_valid ? log_data[63:32] : '0;
+        A_ECC_CORR_CNT:   value = corr_count;
+        A_ECC_UNCORR_CNT: value = uncorr_count;
+        A_LOOKUP_CNT_LO:  value = lookup_count_r[31:0];
+        A_LOOKUP_CNT_HI:  value = lookup_hi_r;
+        A_HIT_CNT_LO:     value = hit_count_r[31:0];
+        A_HIT_CNT_HI:     value = hit_hi_r;
+        A_MISS_CNT_LO:    value = miss_count_r[31:0];
+        A_MISS_CNT_HI:    value = miss_hi_r;
+        A_SCRUB_CTRL:     value = {scrub_interval_r, 15'd0, scrub_enable_r};
+        A_SCRUB_PASS:     value = scrub_pass;
+        A_SCRUB_POS:      value = i_scrub_position;
+        default: begin
+          if (WORD_W'(w) >= A_SAVED_CPL0 && WORD_W'(w) <= A_SAVED_CPL3) begin
+            value = i_saved_cpl[32*(w%4)+:32];
           end
-        end else if (read_word_r >= A_PROFILE_FIRST && read_word_r <= A_PROFILE_LAST) begin
-          read_data = {
-            8'd0,
-            profile_r[read_word_r[5:3]][read_word_r[2:0]].width,
-            7'd0,
-            profile_r[read_word_r[5:3]][read_word_r[2:0]].offset
-          };
         end
-      end
-    endcase
+      endcase
+      read_data = read_data | ({32{read_direct_r[w]}} & value);
+    end
+
+    for (int k = 0; k < NUM_TABLES; k++) begin
+      read_data = read_data | ({32{read_table_r[2*k]}} & table_corr[k]) |
+          ({32{read_table_r[2*k+1]}} & table_uncorr[k]);
+    end
+
+    if (read_profile_r) begin
+      read_data = read_data | {
+        8'd0,
+        profile_r[read_word_r[5:3]][read_word_r[2:0]].width,
+        7'd0,
+        profile_r[read_word_r[5:3]][read_word_r[2:0]].offset
+      };
+    end
   end
 
   // Interrupt sources. The ECC events arrive late from the engine and the
@@ -577,23 +592,6 @@ module cla_csr
 
   // Counters, cleared by any write; events of the clearing cycle still count
   //
-  // Bits 2 and up only step when the low add carries, so they need the AND
-  // of the count bits below them. We build those ANDs as a tree, because
-  // synthesis made the carry a ripple chain that missed the clock by 230 ps.
-  function automatic logic [31:0] saturate_add(input logic [31:0] count, input logic [1:0] events);
-    logic [ 2:0] low;
-    logic [31:0] ones;
-    logic [31:0] sum;
-    low = 3'(count[1:0]) + 3'(events);
-    ones = {count[31:2], 2'b11};
-    for (int span = 1; span < 32; span *= 2) begin
-      for (int i = 31; i >= span; i--) ones[i] = ones[i] && ones[i-span];
-    end
-    sum[1:0] = low[1:0];
-    for (int i = 2; i < 32; i++) sum[i] = count[i] ^ (low[2] && ones[i-1]);
-    return low[2] && ones[31] ? '1 : sum;
-  endfunction
-
   // A 64-bit count steps in two halves, so neither carry chain is longer
   // than 32 bits, and the late event only selects the stepped value.
   function automatic logic [63:0] count_up(input logic [63:0] count);
@@ -619,8 +617,6 @@ module cla_csr
   // The clear selects after the add, to keep the late select out of the carry chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      corr_count_r   <= '0;
-      uncorr_count_r <= '0;
       lookup_count_r <= '0;
       hit_count_r    <= '0;
       miss_count_r   <= '0;
@@ -628,10 +624,6 @@ module cla_csr
       hit_hi_r       <= '0;
       miss_hi_r      <= '0;
     end else begin
-      corr_count_r <= clear_corr ? 32'(corr_events_r) : saturate_add(corr_count_r, corr_events_r);
-      uncorr_count_r <= clear_uncorr ? 32'(uncorr_events_r) : saturate_add(
-          uncorr_count_r, uncorr_events_r
-      );
       if (clear_lookup) begin
         lookup_count_r <= 64'(i_stat_lookup);
       end else if (i_stat_lookup) begin
@@ -658,19 +650,36 @@ module cla_csr
     end
   end
 
-  // The pass pulse only selects the stepped count, to keep it out of the
-  // carry chain
-  logic [31:0] scrub_pass_up;
+  // Saturating counts
+  cla_csr_count #(
+      .ADD_W(2)
+  ) u_corr_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear_corr),
+      .i_add  (corr_events_r),
+      .o_count(corr_count)
+  );
 
-  assign scrub_pass_up = saturate_add(scrub_pass_r, 2'd1);
+  cla_csr_count #(
+      .ADD_W(2)
+  ) u_uncorr_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear_uncorr),
+      .i_add  (uncorr_events_r),
+      .o_count(uncorr_count)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_pass_r <= '0;
-    end else begin
-      scrub_pass_r <= clear_pass ? 32'(i_scrub_pass) : i_scrub_pass ? scrub_pass_up : scrub_pass_r;
-    end
-  end
+  cla_csr_count #(
+      .ADD_W(1)
+  ) u_pass_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear_pass),
+      .i_add  (i_scrub_pass),
+      .o_count(scrub_pass)
+  );
 
   // Per-table counts: the three sources can report the same table in one cycle
   for (genvar k = 0; k < NUM_TABLES; k++) begin : g_table_count
@@ -705,19 +714,25 @@ module cla_csr
     assign clear_corr_k   = write_reg && write_word_r == A_ECC_T_FIRST + WORD_W'(2 * k);
     assign clear_uncorr_k = write_reg && write_word_r == A_ECC_T_FIRST + WORD_W'(2 * k + 1);
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        table_corr_r[k]   <= '0;
-        table_uncorr_r[k] <= '0;
-      end else begin
-        table_corr_r[k] <= clear_corr_k ? 32'(corr_adds_r) : saturate_add(
-            table_corr_r[k], corr_adds_r
-        );
-        table_uncorr_r[k] <= clear_uncorr_k ? 32'(uncorr_adds_r) : saturate_add(
-            table_uncorr_r[k], uncorr_adds_r
-        );
-      end
-    end
+    cla_csr_count #(
+        .ADD_W(2)
+    ) u_corr (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(clear_corr_k),
+        .i_add  (corr_adds_r),
+        .o_count(table_corr[k])
+    );
+
+    cla_csr_count #(
+        .ADD_W(2)
+    ) u_uncorr (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(clear_uncorr_k),
+        .i_add  (uncorr_adds_r),
+        .o_count(table_uncorr[k])
+    );
   end
 
   // Error log arbitration. One entry enters per cycle, in the order engine,

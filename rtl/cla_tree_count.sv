@@ -94,25 +94,89 @@ module cla_tree_count
     end
   end
 
-  // Range flags for every count k up to 8. The child level's depth is a
-  // constant per level, so base + k >= depth is tested as base >= depth - k,
-  // with no add.
-  logic [CHILDREN:0] node_over;
-  logic [CHILDREN:0] leaf_over;
+  // Range flags for every count k up to 8: index + k >= depth. We test the
+  // index once against depth and once against depth - 8, and between the two
+  // the low three bits of index - (depth - 8) give the flags of all k. Nine
+  // full compares per depth gave the corrected base bits fan-outs of 30 and
+  // more, late in cycle 2.
+  function automatic logic [CHILDREN:0] over_flags(input logic [LEAF_IDX_W-1:0] index,
+                                                   input int unsigned depth);
+    logic [CHILDREN:0] flags;
+    logic              at_depth;
+    logic              near_depth;
+    logic [CHILD_W-1:0] offset;
+    int                start;
+    start      = int'(depth) - CHILDREN;
+    at_depth   = 32'(index) >= depth;
+    near_depth = start <= 0 || 32'(index) >= start;
+    offset     = index[CHILD_W-1:0] - CHILD_W'(start);
+    for (int k = 0; k <= CHILDREN; k++) begin
+      flags[k] = at_depth || (near_depth && 32'(offset) + k >= CHILDREN);
+    end
+    return flags;
+  endfunction
 
-  always_comb begin
-    for (int unsigned k = 0; k <= CHILDREN; k++) begin
-      node_over[k] = 1'b1;
-      for (int unsigned l = LEVEL + 1; l < NODE_STAGES; l++) begin
-        if (i_base.node_level == LEVEL_W'(l)) begin
-          node_over[k] = level_depth(NODE_STAGES, l) <= k ||
-              32'(i_base.node_index) >= level_depth(NODE_STAGES, l) - k;
+  // Child levels in classes of one depth: levels 1 and 2 have their own,
+  // and every level from 3 on has the same. Each class tests the index once.
+  // A test per level, picked in a chain, put a long chain of selects behind
+  // the corrected level bits.
+  localparam int unsigned CLASSES = 3;
+
+  function automatic int unsigned class_first(input int unsigned c);
+    int unsigned first;
+    first = c == 0 ? 1 : c == 1 ? 2 : 3;
+    return first > LEVEL + 1 ? first : LEVEL + 1;
+  endfunction
+
+  function automatic int unsigned class_last(input int unsigned c);
+    int unsigned last;
+    last = c == 0 ? 1 : c == 1 ? 2 : (1 << LEVEL_W) - 1;
+    return last < NODE_STAGES - 1 ? last : NODE_STAGES - 1;
+  endfunction
+
+  logic [CLASSES-1:0]             in_class;
+  logic [CLASSES-1:0][CHILDREN:0] class_over;
+  logic [CHILDREN:0]              node_over;
+  logic [CHILDREN:0]              leaf_over;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class
+    localparam int unsigned FIRST = class_first(c);
+    localparam int unsigned LAST = class_last(c);
+
+    if (FIRST <= LAST) begin : g_used
+      assign in_class[c] = i_base.node_level >= LEVEL_W'(FIRST) &&
+          i_base.node_level <= LEVEL_W'(LAST);
+      assign class_over[c] = over_flags(
+          LEAF_IDX_W'(i_base.node_index), level_depth(NODE_STAGES, FIRST)
+      );
+
+      for (genvar l = FIRST + 1; l <= LAST; l++) begin : g_level
+        if (level_depth(NODE_STAGES, l) != level_depth(NODE_STAGES, FIRST)) begin : g_bad_depth
+          $error("cla_tree_count: levels of one class must have one depth");
         end
       end
-      leaf_over[k] = 32'(i_base.leaf_base) >= LEAVES_PER_TREE - k;
+    end else begin : g_unused
+      assign in_class[c]   = 1'b0;
+      assign class_over[c] = '0;
     end
   end
 
+  // The last level has no internal children and never looks at their level
+  if (LEVEL + 1 >= NODE_STAGES) begin : g_last_level
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_level;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_level = ^i_base.node_level;
+  end
+
+  // A level outside every class is out of range
+  always_comb begin
+    node_over = {(CHILDREN + 1) {in_class == '0}};
+    for (int c = 0; c < CLASSES; c++) begin
+      node_over = node_over | ({(CHILDREN + 1) {in_class[c]}} & class_over[c]);
+    end
+    leaf_over = over_flags(i_base.leaf_base, LEAVES_PER_TREE);
+  end
 
   // Range flag and {carry, low index} of a count, for the count as stored and
   // one more and one less. The count is one-hot here, so each is an AND-OR

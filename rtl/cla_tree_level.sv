@@ -150,9 +150,10 @@ module cla_tree_level
   assign node_wdata = clear_cs ? '0 : i_acc_node_word;
 
   cla_ram_sp #(
-      .WIDTH     (NODE_WORD_W),
-      .DEPTH     (DEPTH),
-      .WRITE_ADDR(1'b1)
+      .WIDTH       (NODE_WORD_W),
+      .DEPTH       (DEPTH),
+      .WRITE_ADDR  (1'b1),
+      .READ_ONE_HOT(1'b1)
   ) u_node_ram (
       .i_clk  (i_clk),
       .i_cs   (node_cs),
@@ -170,9 +171,10 @@ module cla_tree_level
     assign base_wdata[g] = clear_cs ? '0 : i_acc_base_word;
 
     cla_ram_sp #(
-        .WIDTH     (BASE_WORD_W),
-        .DEPTH     (DEPTH),
-        .WRITE_ADDR(1'b1)
+        .WIDTH       (BASE_WORD_W),
+        .DEPTH       (DEPTH),
+        .WRITE_ADDR  (1'b1),
+        .READ_ONE_HOT(1'b1)
     ) u_base_ram (
         .i_clk  (i_clk),
         .i_cs   (base_cs[g]),

@@ -10,12 +10,14 @@
 // address, so i_addr must carry the write address too. The flop form
 // registers the read address and selects the word after the edge, as a macro
 // does, so a later write to the word last read shows on o_rdata. A macro
-// output keeps the old word.
+// output keeps the old word. READ_ONE_HOT keeps that address one-hot, which
+// moves the decode ahead of the register.
 module cla_ram_sp #(
-    parameter  int unsigned WIDTH      = 32,
-    parameter  int unsigned DEPTH      = 256,
-    parameter  bit          WRITE_ADDR = 1'b0,
-    localparam int unsigned ADDR_W     = DEPTH > 1 ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned DEPTH        = 256,
+    parameter  bit          WRITE_ADDR   = 1'b0,
+    parameter  bit          READ_ONE_HOT = 1'b0,
+    localparam int unsigned ADDR_W       = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_cs,
@@ -86,7 +88,6 @@ module cla_ram_sp #(
 
   if (FLOPS) begin : g_flops
     logic [ WIDTH-1:0] mem        [DEPTH];
-    logic [ADDR_W-1:0] read_addr_r;
     logic              write_r;
     logic [ADDR_W-1:0] write_addr_r;
     logic [ WIDTH-1:0] write_data_r;
@@ -100,11 +101,33 @@ module cla_ram_sp #(
       write_addr_r <= write_addr;
       write_data_r <= i_wdata;
       if (write_r) mem[write_addr_r] <= write_data_r;
-      if (i_cs && !i_we) read_addr_r <= i_addr;
     end
 
     // An address past DEPTH reads zero, so the netlist has a defined value
-    assign o_rdata = 32'(read_addr_r) < DEPTH ? mem[read_addr_r] : '0;
+    if (READ_ONE_HOT) begin : g_hot
+      logic [DEPTH-1:0] read_hot_r;
+
+      // A decoded address line drove some 35 select gates and took over a
+      // third of the read cycle with ideal clocks
+      always_ff @(posedge i_clk) begin
+        if (i_cs && !i_we) begin
+          for (int a = 0; a < DEPTH; a++) read_hot_r[a] <= i_addr == ADDR_W'(a);
+        end
+      end
+
+      always_comb begin
+        o_rdata = '0;
+        for (int a = 0; a < DEPTH; a++) o_rdata = o_rdata | ({WIDTH{read_hot_r[a]}} & mem[a]);
+      end
+    end else begin : g_binary
+      logic [ADDR_W-1:0] read_addr_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_cs && !i_we) read_addr_r <= i_addr;
+      end
+
+      assign o_rdata = 32'(read_addr_r) < DEPTH ? mem[read_addr_r] : '0;
+    end
 
   end else begin : g_macros
     localparam int unsigned MACRO = pick_macro();
@@ -114,14 +137,13 @@ module cla_ram_sp #(
     localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
     localparam int unsigned PAD_W = COLS * MACRO_W;
-    localparam int unsigned ROW_SLOTS = ROWS == 1 ? 1 : 1 << (ADDR_W - MACRO_AW);
 
     logic [MACRO_AW-1:0] macro_addr;
     logic [   PAD_W-1:0] wdata;
     logic [    ROWS-1:0] row_cs;
     // Columns past WIDTH are written with zeros and never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [   PAD_W-1:0] row_rdata  [ROW_SLOTS];
+    logic [   PAD_W-1:0] row_rdata  [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Zero-padded address and data
@@ -144,25 +166,29 @@ module cla_ram_sp #(
       localparam int unsigned ROW_W = ADDR_W - MACRO_AW;
 
       logic [ROW_W-1:0] row;
-      logic [ROW_W-1:0] read_row_r;
+      logic [ ROWS-1:0] row_hot;
+      logic [ ROWS-1:0] read_row_r;
 
       assign row = i_addr[ADDR_W-1:MACRO_AW];
 
       for (genvar r = 0; r < ROWS; r++) begin : g_cs
-        assign row_cs[r] = i_cs && (row == ROW_W'(r));
+        assign row_hot[r] = row == ROW_W'(r);
+        assign row_cs[r]  = i_cs && row_hot[r];
       end
 
+      // The read row is kept one-hot, as the chip selects decode it anyway.
+      // A binary row put its decode and a select line of some 250 loads
+      // ahead of the syndrome tree.
       always_ff @(posedge i_clk) begin
-        if (i_cs && !i_we) read_row_r <= row;
+        if (i_cs && !i_we) read_row_r <= row_hot;
       end
 
-      assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
-    end
-
-    // Rows past the last one read as zero, to give the select a value for
-    // every address
-    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_empty_row
-      assign row_rdata[r] = '0;
+      always_comb begin
+        o_rdata = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          o_rdata = o_rdata | ({WIDTH{read_row_r[r]}} & row_rdata[r][WIDTH-1:0]);
+        end
+      end
     end
 
     // Macro tiles
@@ -235,9 +261,16 @@ module cla_ram_sp #(
   assert property (@(posedge i_clk) checking && i_cs && i_we |-> write_addr == i_addr);
 
   if (FLOPS) begin : g_flops_hold
+    logic rewrite;
+
+    if (READ_ONE_HOT) begin : g_hot
+      assign rewrite = g_flops.write_r && g_flops.g_hot.read_hot_r[g_flops.write_addr_r];
+    end else begin : g_binary
+      assign rewrite = g_flops.write_r && g_flops.write_addr_r == g_flops.g_binary.read_addr_r;
+    end
+
     a_read_hold :
-    assert property (@(posedge i_clk) checking && !(i_cs && !i_we) &&
-        !(g_flops.write_r && g_flops.write_addr_r == g_flops.read_addr_r) |=> $stable(o_rdata));
+    assert property (@(posedge i_clk) checking && !(i_cs && !i_we) && !rewrite |=> $stable(o_rdata));
   end else begin : g_macros_hold
     a_read_hold :
     assert property (@(posedge i_clk) checking && !(i_cs && !i_we) |=> $stable(o_rdata));
