@@ -76,10 +76,10 @@ module cla_ecc_fix
     assign change = o_data[SEG_LO+:SEG_DATA_W] ^ i_word[SEG_LO+:SEG_DATA_W];
 
     // At most one data bit changes per segment, and only on a single error.
-    // Words read before the memory clear are unknown in four-state simulation,
-    // so the checks skip them.
+    // Words and syndromes from before the memory clear are unknown in
+    // four-state simulation, so the checks skip them.
     always_comb begin
-      if (!$isunknown(i_word)) begin
+      if (!$isunknown({i_word, i_syndrome})) begin
         a_one_flip : assert final ($onehot0(change));
         a_flip_is_single : assert final (change == '0 || seg_single[s]);
         a_single_or_double : assert final (!(seg_single[s] && seg_double[s]));
