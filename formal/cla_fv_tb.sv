@@ -99,6 +99,48 @@ module cla_fv_tb;
       .i_watch    (ff_watch[1])
   );
 
+  // Completion harness
+  logic            cp_rst_n;
+  logic     [63:0] cp_base;
+  logic     [ 2:0] cp_size;
+  logic     [ 2:0] cp_prod_start;
+  logic            cp_cons_step;
+  logic            cp_alloc_try;
+  cpl_t            cp_alloc_cpl;
+  logic            cp_alloc_wait;
+  logic            cp_alloc_rdbk;
+  logic     [63:0] cp_alloc_rdbk_addr;
+  logic            cp_done_try;
+  acc_ret_t        cp_done;
+  logic            cp_restart;
+  logic            cp_awready;
+  logic            cp_wready;
+  logic            cp_bvalid_try;
+  logic     [ 1:0] cp_bresp;
+  logic            cp_watch;
+
+  cla_cpl_fv u_cpl (
+      .i_clk            (clk),
+      .i_rst_n          (cp_rst_n),
+      .i_base           (cp_base),
+      .i_size           (cp_size),
+      .i_prod_start     (cp_prod_start),
+      .i_cons_step      (cp_cons_step),
+      .i_alloc_try      (cp_alloc_try),
+      .i_alloc_cpl      (cp_alloc_cpl),
+      .i_alloc_wait     (cp_alloc_wait),
+      .i_alloc_rdbk     (cp_alloc_rdbk),
+      .i_alloc_rdbk_addr(cp_alloc_rdbk_addr),
+      .i_done_try       (cp_done_try),
+      .i_done           (cp_done),
+      .i_restart        (cp_restart),
+      .i_awready        (cp_awready),
+      .i_wready         (cp_wready),
+      .i_bvalid_try     (cp_bvalid_try),
+      .i_bresp          (cp_bresp),
+      .i_watch          (cp_watch)
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -157,6 +199,28 @@ module cla_fv_tb;
     end
   endtask
 
+  task automatic drive_cpl();
+    cp_rst_n           = ($urandom % 5000) != 0;
+    cp_base            = {$urandom, $urandom};
+    cp_size            = 3'($urandom);
+    cp_prod_start      = 3'($urandom);
+    cp_cons_step       = chance(drain_percent);
+    cp_alloc_try       = chance(offer_percent);
+    cp_alloc_cpl       = {$urandom, $urandom, $urandom, $urandom};
+    cp_alloc_wait      = chance(40);
+    cp_alloc_rdbk      = chance(15);
+    cp_alloc_rdbk_addr = {$urandom, $urandom};
+    cp_done_try        = chance(30);
+    cp_done            = '0;
+    cp_done.data       = {$urandom, $urandom, $urandom, $urandom};
+    cp_restart         = chance(5);
+    cp_awready         = chance(60);
+    cp_wready          = chance(60);
+    cp_bvalid_try      = chance(50);
+    cp_bresp           = chance(3) ? 2'b10 : 2'b00;
+    cp_watch           = chance(5);
+  endtask
+
   // Events that show the properties were exercised
   int unsigned writes_sent;
   int unsigned writes_pergen;
@@ -164,6 +228,9 @@ module cla_fv_tb;
   int unsigned commits;
   int unsigned credits_out;
   int unsigned watched_pops  [2];
+  int unsigned cpl_retired;
+  int unsigned cpl_restarts;
+  int unsigned cpl_watched;
 
   always @(posedge clk) begin
     if (u_interlock.rst_n && u_interlock.write_sent) writes_sent++;
@@ -174,6 +241,11 @@ module cla_fv_tb;
     if (u_fifo_small.pop && u_fifo_small.watched_r && u_fifo_small.ahead_r == '0) watched_pops[0]++;
     if (u_fifo_result.pop && u_fifo_result.watched_r && u_fifo_result.ahead_r == '0)
       watched_pops[1]++;
+    if (u_cpl.rst_n && u_cpl.cpl_inc) cpl_retired++;
+    if (u_cpl.rst_n && u_cpl.restart_taken) cpl_restarts++;
+    if (u_cpl.rst_n && u_cpl.pair && u_cpl.pair_cpl && u_cpl.watching_r &&
+        u_cpl.pair_ord == u_cpl.watch_n_r)
+      cpl_watched++;
   end
 
   initial begin
@@ -185,6 +257,7 @@ module cla_fv_tb;
     il_rst_n      = 1'b0;
     cr_rst_n      = 1'b0;
     ff_rst_n      = '0;
+    cp_rst_n      = 1'b0;
     repeat (cycles) begin
       @(negedge clk);
       if (phase_cycles == 0) begin
@@ -196,14 +269,18 @@ module cla_fv_tb;
       drive_interlock();
       drive_credit();
       drive_fifos();
+      drive_cpl();
     end
 
     $display("writes %0d (per-generation %0d), scrubs %0d, commits %0d, credits out %0d",
              writes_sent, writes_pergen, scrubs_sent, commits, credits_out);
     $display("watched words out: %0d at depth 5, %0d at depth %0d", watched_pops[0],
              watched_pops[1], result_fifo_depth(12, 8));
+    $display("completions retired %0d, restarts %0d, watched completions written %0d", cpl_retired,
+             cpl_restarts, cpl_watched);
     if (writes_pergen == 0 || scrubs_sent == 0 || commits == 0 || credits_out == 0 ||
-        watched_pops[0] == 0 || watched_pops[1] == 0) begin
+        watched_pops[0] == 0 || watched_pops[1] == 0 || cpl_retired == 0 || cpl_restarts == 0 ||
+        cpl_watched == 0) begin
       $error("the run did not reach every property");
     end
     $finish;

@@ -16,20 +16,38 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent
 
 # name, sby file, task
+# The longest sets come first, so that they start first
 PROPERTY_SETS = [
+    ("cpl_entries2", "cpl.sby", "entries2"),
+    ("cpl_entries4", "cpl.sby", "entries4"),
     ("interlock", "interlock.sby", None),
     ("credit", "credit.sby", None),
-    ("fifo_depth4", "fifo.sby", "depth4"),
-    ("fifo_depth5", "fifo.sby", "depth5"),
     ("fifo_depth8", "fifo.sby", "depth8"),
+    ("fifo_depth5", "fifo.sby", "depth5"),
+    ("fifo_depth4", "fifo.sby", "depth4"),
+    ("cpl_reach", "cpl.sby", "reach"),
 ]
 
 SIM_CYCLES = 200000
 
 
-def how_proved(log):
+def task_option(sby_text, task, name):
+    """Value of an [options] line that applies to the task, or None."""
+    value = None
+    for line in sby_text.splitlines():
+        match = re.match(rf"^\s*(?:(\w+):\s*)?{name}\s+(\S+)", line)
+        if match and match.group(1) in (None, task):
+            value = match.group(2)
+    return value
+
+
+def how_proved(log, sby_text, task):
+    if task_option(sby_text, task, "mode") == "bmc":
+        return f"bounded, {task_option(sby_text, task, 'depth')} cycles"
+    if task_option(sby_text, task, "mode") == "cover":
+        return f"covered within {task_option(sby_text, task, 'depth')} cycles"
     if "successful proof by k-induction" in log:
-        depth = re.search(r"^depth\s+(\d+)", log, re.MULTILINE)
+        depth = re.search(r"^depth\s+(\d+)", sby_text, re.MULTILINE)
         return f"k-induction{', depth ' + depth.group(1) if depth else ''}"
     engine = re.search(r"summary: engine_\d+ \(([^)]+)\) returned PASS", log)
     return engine.group(1) if engine else "proved"
@@ -60,7 +78,7 @@ def prove(out, timeout, entry):
         return name, False, f"no answer within {timeout} s"
     if code == 0 and "DONE (PASS" in log:
         sby_text = (HERE / sby_file).read_text(encoding="utf-8")
-        return name, True, f"{how_proved(log + sby_text)}, {seconds:.0f} s"
+        return name, True, f"{how_proved(log, sby_text, task)}, {seconds:.0f} s"
     failed = re.findall(r"failed assertion \S+ at \S+", log)
     status = re.search(r"DONE \((\w+)", log)
     reason = status.group(1) if status else f"exit status {code}"
@@ -103,7 +121,7 @@ def simulate(out, driver, timeout):
     if verdict != "pass":
         return False, f"{reason} (log {log})"
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
-              .splitlines() if line.startswith(("writes ", "watched "))]
+              .splitlines() if line.startswith(("writes ", "watched ", "completions "))]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 

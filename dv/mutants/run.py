@@ -3,11 +3,13 @@
 
 import argparse
 import json
+import os
 import re
 import shlex
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -88,31 +90,84 @@ def make_mutant(row, out, rtl_list):
     return str(mutant_list.relative_to(ROOT)), f"line {index + 1}"
 
 
-def prove_equivalent(row, out, rtl_list, jobs, timeout):
-    """Prove a surviving mutant's module equal to the original with eqy."""
-    path = row["where"].rsplit(":", 1)[0]
-    module = Path(path).stem
-    sources = [entry for entry in flatten(rtl_list) if entry.startswith("rtl/")]
-    work = out / row["id"]
+def proof_runs(test):
+    """Parameter sets of a proof named in the test column, as in equiv:A=1;A=2."""
+    if test == "equiv":
+        return [[]]
+    if not test.startswith("equiv:"):
+        return None
+    runs = [[p for p in part.split(",") if p] for part in test[len("equiv:"):].split(";")]
+    if not runs or any(not run or not all(re.match(r"^[A-Z_][A-Z0-9_]*=\d+$", p) for p in run)
+                       for run in runs):
+        return None
+    return runs
 
-    def design(prefix):
-        files = " ".join(str(ROOT / prefix / entry) for entry in sources)
-        return f"read_slang -DSYNTHESIS --top {module} {files}\nprep -top {module}\n"
 
-    config = work / "equivalence.eqy"
-    config.write_text(f"[gold]\n{design('.')}\n[gate]\n{design(work.relative_to(ROOT))}\n"
-                      "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n",
-                      encoding="utf-8")
-    try:
-        command = ["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)]
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout,
-                                check=False)
-    except (subprocess.TimeoutExpired, OSError) as err:
-        return False, f"no equivalence answer ({type(err).__name__})"
-    (work / "equivalence.log").write_text(result.stdout + result.stderr, encoding="utf-8")
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
-        return True, f"eqy proves {module} unchanged"
-    return False, f"eqy finds {module} changed or gives no answer"
+def prove_equivalent(row, out, rtl_list, mutant_list, prover, timeout):
+    """Prove the changed module equal to the original at each parameter set."""
+    module = Path(row["where"].rsplit(":", 1)[0]).stem
+    proved = []
+    for params in proof_runs(row["test"]):
+        label = ",".join(params) or "defaults"
+        work = out / row["id"] / ("equiv_" + re.sub(r"[^A-Za-z0-9]+", "_", label))
+        command = shlex.split(prover) + ["--top", module, "--gold", rtl_list,
+                                         "--gate", mutant_list, "--work", str(work),
+                                         "--timeout", str(timeout)]
+        command += [word for param in params for word in ("--param", param)]
+        try:
+            result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                    timeout=2 * timeout + 120, check=False)
+            answer = (result.stdout.strip().splitlines() or ["no answer"])[-1]
+            code = result.returncode
+        except (subprocess.TimeoutExpired, OSError) as err:
+            answer, code = f"no answer ({type(err).__name__})", None
+        (out / "logs" / f"{row['id']}_{label}.equiv").write_text(
+            " ".join(command) + "\n" + answer + "\n", encoding="utf-8")
+        if code != 0 or not answer.startswith("equal"):
+            return False, f"{module} at {label}: {answer}"
+        proved.append(label)
+    return True, f"{module} proved unchanged at {'; '.join(proved)}"
+
+
+def select(rows, units, ids, unit_names):
+    """Active rows, narrowed to the ids and units asked for."""
+    chosen = [row for row in rows if units.get(row["unit"], False)]
+    problems = []
+    if ids:
+        unknown = sorted(set(ids) - {row["id"] for row in rows})
+        problems += [f"no row {name} in the table" for name in unknown]
+        chosen = [row for row in chosen if row["id"] in ids]
+    if unit_names:
+        unknown = sorted(set(unit_names) - set(units))
+        problems += [f"no unit {name} in the table" for name in unknown]
+        chosen = [row for row in chosen if row["unit"] in unit_names]
+    return chosen, problems
+
+
+def verdict_of(row, verdict, base, proof):
+    """Row status and whether it counts as caught."""
+    if proof is not None:
+        proved, note = proof
+        if row["waiver"] != "equivalent":
+            return "ERROR (a proof in the test column needs the waiver 'equivalent')", False
+        return (f"EQUIVALENT ({note})", True) if proved else (f"SURVIVED ({note})", False)
+    if verdict.startswith("gone"):
+        return f"GONE ({verdict[5:]}; take the row out of the table)", False
+    if verdict.startswith("fail no") or "argument holds a blank" in verdict:
+        return f"ERROR ({verdict[5:]})", False
+    if row["waiver"] == "equivalent":
+        return "ERROR (an equivalent row must name its proof in the test column)", False
+    if base != "pass":
+        return f"UNCHECKED ({row['test']} fails without the mutant)", False
+    if verdict == "pass" and row["waiver"]:
+        return f"WAIVED ({row['waiver']})", True
+    if verdict == "pass":
+        return f"SURVIVED {row['test']}", False
+    if "could not be built" in verdict:
+        return "NO-BUILD (no kill; take the row out of the table)", False
+    if "timed out" in verdict:
+        return f"TIMEOUT {row['test']} ({verdict[5:]}, no kill)", False
+    return f"KILLED by {row['test']} ({verdict[5:]})", True
 
 
 def main():
@@ -122,11 +177,18 @@ def main():
     parser.add_argument("--rtl", required=True, help="file list of the build")
     parser.add_argument("--macros", required=True)
     parser.add_argument("--driver", required=True)
+    parser.add_argument("--prover", default=f"{sys.executable} tools/equiv.py",
+                        help="command that proves a changed module equal to the original")
     parser.add_argument("--out", required=True)
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--top-plusarg", action="append", default=[])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--proof-timeout", type=int, default=900)
+    parser.add_argument("--ids", default=os.environ.get("MUTANT_IDS", ""),
+                        help="comma-separated row ids to run (default all)")
+    parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""),
+                        help="comma-separated units to run (default all active)")
     args = parser.parse_args()
 
     out = (ROOT / args.out).resolve()
@@ -135,13 +197,20 @@ def main():
     units, rows, errors = read_table(Path(args.table))
     tests, test_errors = regress.parse_tests(args.tests)
     tests = {test["name"]: test for test in tests}
-    for message in errors + [f"{where}: {message}" for where, message in test_errors]:
+    ids = {name for name in args.ids.split(",") if name}
+    unit_names = {name for name in args.units.split(",") if name}
+    active, problems = select(rows, units, ids, unit_names)
+    checks_failed = 0
+    for message in errors + [f"{where}: {message}" for where, message in test_errors] + problems:
         print(f"FAIL {message}")
-    failed = bool(errors or test_errors)
+        checks_failed += 1
 
-    active = [row for row in rows if units.get(row["unit"], False)]
+    partial = bool(ids or unit_names)
     print(f"Running {len(active)} mutants of {sum(units.values())} active units "
-          f"({len(rows)} rows in the table)", flush=True)
+          f"({len(rows)} rows in the table{', a partial run' if partial else ''})", flush=True)
+    for row in rows:
+        if not units.get(row["unit"], False) and (row["id"] in ids or row["unit"] in unit_names):
+            print(f"{row['id']} {row['unit']:10} {row['where']:34} INACTIVE (unit not active)")
 
     def entry(name, test, rtl_list):
         plusargs = [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["args"]
@@ -158,23 +227,39 @@ def main():
             "result": str(out / "logs" / f"{name}.result"),
         }
 
-    # The unchanged RTL must pass every test used, or no kill means anything
+    # Copies first, then the proofs beside the simulator batch
     manifest = []
     verdicts = {}
-    for name in sorted({row["test"] for row in active}):
-        if name not in tests or tests[name]["kind"] == "py":
-            verdicts[f"base_{name}"] = f"fail no simulator test {name} in {args.tests}"
-            continue
-        manifest.append(entry(f"base_{name}", tests[name], args.rtl))
+    to_prove = []
     for row in active:
-        if row["test"] not in tests or tests[row["test"]]["kind"] == "py":
+        is_proof = proof_runs(row["test"]) is not None
+        if row["test"].startswith("equiv") and not is_proof:
+            verdicts[row["id"]] = f"fail no proof can be read from {row['test']!r}"
+            continue
+        if not is_proof and (row["test"] not in tests or tests[row["test"]]["kind"] == "py"):
             continue
         mutant_list, note = make_mutant(row, out, args.rtl)
         if mutant_list is None:
             verdicts[row["id"]] = f"gone {note}"
-            continue
-        manifest.append(entry(row["id"], tests[row["test"]], mutant_list))
+        elif is_proof:
+            to_prove.append((row, mutant_list))
+        else:
+            manifest.append(entry(row["id"], tests[row["test"]], mutant_list))
 
+    # The unchanged RTL must pass every test used, or no kill means anything
+    base_names = sorted({row["test"] for row in active if not row["test"].startswith("equiv")})
+    for name in base_names:
+        if name not in tests or tests[name]["kind"] == "py":
+            verdicts[f"base_{name}"] = f"fail no simulator test {name} in {args.tests}"
+        else:
+            manifest.insert(0, entry(f"base_{name}", tests[name], args.rtl))
+
+    # Proofs share the machine with the batch, so they take half the jobs
+    proofs = {}
+    prover_pool = ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    for row, mutant_list in to_prove:
+        proofs[row["id"]] = prover_pool.submit(prove_equivalent, row, out, args.rtl, mutant_list,
+                                               args.prover, args.proof_timeout)
     if manifest:
         manifest_path = out / "manifest.json"
         manifest_path.write_text(json.dumps(manifest, indent=1) + "\n", encoding="utf-8")
@@ -188,48 +273,46 @@ def main():
             result = Path(item["result"])
             verdicts[item["name"]] = result.read_text(encoding="utf-8").strip() \
                 if result.exists() else "fail no result from the simulator driver"
+    prover_pool.shutdown(wait=True)
+    proofs = {name: job.result() for name, job in proofs.items()}
 
-    for name in sorted(n for n in verdicts if n.startswith("base_")):
-        if verdicts[name] != "pass":
-            print(f"FAIL {name[5:]} fails on the unchanged RTL ({verdicts[name]})")
-            failed = True
+    for name in base_names:
+        if verdicts[f"base_{name}"] != "pass":
+            print(f"FAIL {name} fails on the unchanged RTL ({verdicts[f'base_{name}']})")
+            checks_failed += 1
 
-    killed = survived = waived = 0
+    # Waivers count over the whole table, whatever part of it ran
+    waivers = [row["id"] for row in rows if row["waiver"] and row["waiver"] != "equivalent"]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"FAIL {len(waivers)} waived rows ({', '.join(waivers)}), "
+              f"at most {MAX_WAIVERS} are allowed")
+        checks_failed += 1
+
+    tally = {}
+    caught_rows = 0
+    lines = []
     for row in active:
         verdict = verdicts.get(row["id"], f"fail no simulator test {row['test']}")
         base = verdicts.get(f"base_{row['test']}", "")
-        if verdict.startswith("gone"):
-            status = f"GONE ({verdict[5:]}; take the row out of the table)"
-        elif base != "pass":
-            status = f"UNCHECKED ({row['test']} fails without the mutant)"
-        elif verdict == "pass" and row["waiver"] == "equivalent":
-            proved, note = prove_equivalent(row, out, args.rtl, args.jobs, args.timeout)
-            status = f"EQUIVALENT ({note})" if proved else f"SURVIVED {row['test']} ({note})"
-            survived += not proved
-        elif verdict == "pass" and row["waiver"]:
-            status = f"WAIVED ({row['waiver']})"
-            waived += 1
-        elif verdict == "pass":
-            status = f"SURVIVED {row['test']}"
-            survived += 1
-        elif "could not be built" in verdict:
-            status = "NO-BUILD (take the row out of the table)"
-        elif "timed out" in verdict:
-            status = f"TIMEOUT {row['test']} ({verdict[5:]}, no kill)"
-        elif verdict.startswith("fail no"):
-            status = f"ERROR ({verdict[5:]})"
-        else:
-            status = f"KILLED by {row['test']}"
-            killed += 1
-        failed |= not status.startswith(("KILLED", "WAIVED", "EQUIVALENT"))
-        print(f"{row['id']} {row['unit']:10} {row['where']:34} {status}", flush=True)
+        status, caught = verdict_of(row, verdict, base, proofs.get(row["id"]))
+        kind = status.split(" ", 1)[0]
+        tally[kind] = tally.get(kind, 0) + 1
+        caught_rows += caught
+        line = f"{row['id']} {row['unit']:10} {row['where']:34} {status}"
+        lines.append(line)
+        print(line, flush=True)
+    (out / "results.txt").write_text("\n".join(lines) + "\n", encoding="utf-8")
 
-    if waived > MAX_WAIVERS:
-        print(f"FAIL {waived} waivers, at most {MAX_WAIVERS} are allowed")
-        failed = True
-    summary = f"{killed} killed, {survived} survived, {waived} waived of {len(active)}"
-    print(f"{'FAIL' if failed or not active else 'PASS'} mutants ({summary})")
-    return 1 if failed or not active else 0
+    if not active:
+        print("FAIL no mutant was run")
+        checks_failed += 1
+    failed_rows = len(active) - caught_rows
+    summary = ", ".join(f"{count} {kind.lower()}" for kind, count in sorted(tally.items()))
+    verdict = "FAIL" if failed_rows or checks_failed else "PASS"
+    print(f"{verdict} mutants ({summary or 'no rows'} of {len(active)} rows run"
+          f"{', partial run' if partial else ''})")
+    print(f"mutants: {caught_rows} passed, {failed_rows + checks_failed} failed")
+    return 1 if verdict == "FAIL" else 0
 
 
 if __name__ == "__main__":
