@@ -916,9 +916,14 @@ module cla_bkt_tb
 
   task automatic test_scrub();
     int b;
-    populate(12, INJECT_NONE);
-    for (int n = 0; n < 4 * int'(BUCKET_STAGES); n++) begin
-      b = used_buckets[$urandom_range(used_buckets.size()-1)];
+    // Twice the buckets on a build of few stages, for the same word count
+    populate(BUCKET_STAGES < 8 ? 24 : 12, INJECT_NONE);
+    // At least 32 faulty slot words, so that a build with few stages still
+    // reaches the coverage counts below. There they go into the first half of
+    // the buckets only, and the clean half keeps its ties between stages.
+    for (int n = 0; n < (BUCKET_STAGES < 8 ? 32 : 4 * int'(BUCKET_STAGES)); n++) begin
+      b = used_buckets[$urandom_range(BUCKET_STAGES < 8 ? used_buckets.size() / 2 - 1 :
+                                                          used_buckets.size() - 1)];
       write_rule(n % BUCKET_STAGES, b, 1'b1, 1'b0, 1'b0, bucket_slot(n % BUCKET_STAGES, b), '0,
                  n % 3 == 0 ? INJECT_DOUBLE : INJECT_SINGLE);
     end
@@ -971,7 +976,7 @@ module cla_bkt_tb
       scrub_word(1'b1, 0, 1'b0, b);
       read_vis(1'b0, b);
     end
-    run_traffic(1500, 75, 30);
+    run_traffic(BUCKET_STAGES < 8 ? 6000 : 1500, 75, 30);
     check(count_scrub[1] >= 10 && count_scrub[2] >= 5 && count_scrub[0] >= 50, $sformatf(
           "coverage: scrubs clean %0d, corrected %0d, uncorrectable %0d",
           count_scrub[0], count_scrub[1], count_scrub[2]));
