@@ -5,7 +5,8 @@ The testbench ``cla_tb`` (``dv/tb``) drives ``cla_top`` through models of the
 parser, the downstream consumer and the host, and checks every result against
 a transaction-level reference model written from :doc:`interface`. It runs in
 the simulator and in Verilator from the same sources, so it keeps to plain
-modules, tasks, classes and queues. Two limits of Verilator shape the code.
+modules, tasks, classes and queues. Two limits of Verilator shape the code
+here, and two more are described in `Running in Verilator`_.
 Where it does not inline a task that waits, it refuses the task's ``ref``
 arguments (``IMPURE``), so such a task passes its queues back as ``output``
 (``host_twelve_both``). An associative array that a forked process reads lives in the
@@ -329,20 +330,113 @@ Test                                      What it checks
 
 A list entry named ``<test>_seed<n>`` runs ``<test>`` on its own seed.
 
+Running in Verilator
+--------------------
+
+``make test SIM=verilator`` runs the list in Verilator, with every register
+and memory starting from random values drawn from the run's seed. Three
+differences from the simulator matter to the testbench.
+
+The same seed gives other random numbers, so a test whose cover check
+depends on a lucky draw can pass in one and fail in the other. The unit test
+``tree_scrub`` wrote each generation's root once, with a random error and at
+a random node, and in Verilator no walk went three nodes deep. It now tries
+clean roots until the model walks some keys that deep, and scrubs a root
+with each kind of error at the end, when no lookup depends on it.
+
+Verilator applies the nonblocking assignments of one time step in the order
+of their places in its generated code, not in the order in which they ran.
+When one process ends a CSR transfer with ``o_arvalid <= 0`` and another
+starts a read with ``o_arvalid <= 1`` in the same step, the drop can win and
+the read never reaches the block. ``key_profiles`` failed this way, because
+its profile writes and the completion poller share the CSR port. The CSR
+master (``cla_tb_csr.sv``) therefore assigns each pin at most once per step.
+A transfer that ends normally has already dropped its valid at the
+handshake, and one cut short by reset or a timeout drops its pins and holds
+the port for one more clock before the next caller may start.
+
+Verilator also inlines every task into its caller, so a process that
+dispatches several tests becomes one C++ function holding all of their code.
+There was one such function per test file, and the compiler took over ten
+minutes on the file holding the largest, whatever the number of jobs.
+Every test now has an ``initial`` process of its own, as in
+``cla_tests_top.sv``, so the code falls into many smaller functions that
+compile in parallel.
+
+The split was measured on the instrumented default build, with the machine
+running many other jobs (load average 40 to 50), so the times compare with
+each other only:
+
+==========================================  ===============  ===============
+Measure                                     One process per  One process per
+                                            test file        test
+==========================================  ===============  ===============
+C++ of the model                            382 MB           395 MB
+Longest testbench function                  159,000 lines    60,000 lines
+Largest C++ file                            11.5 MB          4.2 MB
+Compile of the largest testbench file       632 s, 1.9 GB    191 s, 0.76 GB
+==========================================  ===============  ===============
+
+The rest of the build is the design itself. Verilator makes C++ of its own
+for every instance of a module whose ports it has flattened, so the 256
+entries of the overflow bank (each with its SECDED encoder, syndrome and
+correction) and the node-count logic of 48 tree levels make up most of the
+model, and no option of the C++ compile changes that. Verilating the
+default build took 1,051 s under that load. Coverage builds
+compile at ``-O0``, the quickest to compile, and other builds at ``-O1``.
+The driver starts a test as soon as its own testbench is built, ahead of
+builds that still wait for a job.
+
 Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in
-Verilator. It builds ``cla_tb`` and the unit testbenches named in
-``COVERAGE_UNITS`` with ``--coverage-line``, runs the top-level tests and
-those units' tests with the seeds and plusargs of the test list, and merges
-the data with ``verilator_coverage``. Verilator places a point on every arm
-of an ``if`` or ``case``, and we count those as branches. A line counts as
-covered when any point on it was hit in any instance. The target prints a
-table per file and one PASS or FAIL line each for lines and branches against
-90%. Excluded files and functions are listed with their reasons in
-``dv/tests/coverage_exclusions.txt``. A design file with no points fails,
-and a failed test fails the target. On the default build the instrumented
-model is about 400 MB of C++, which took about 20 minutes to build on four
-jobs, and each test runs 13 to 20 times slower than in the simulator, so the
-whole run has not been made yet; the README gives the partial figures.
+Verilator. It builds the unit testbenches named in ``COVERAGE_UNITS`` (all
+eleven by default) and ``cla_tb`` with ``--coverage-line``, runs those units'
+tests and the top-level tests named in ``COVERAGE_TOP`` with the seeds and
+plusargs of the test list, and merges the data with ``verilator_coverage``.
+Verilator places a point on every arm of an ``if`` or ``case``, and we count
+those as branches. A line counts as covered when any point on it was hit in
+any instance. The target prints a table per file and one PASS or FAIL line
+each for lines and branches against 90%. Excluded files and functions are
+listed with their reasons in ``dv/tests/coverage_exclusions.txt``. A design
+file with no points fails, and a failed test fails the target, although its
+data still counts.
+
+The unit testbenches reach nearly every line on their own, so the top-level
+tests are there for ``cla_top`` and for what only the whole block does (the
+registers behind the command engine, profiles, malformed tables and action
+errors). ``COVERAGE_TOP=all`` runs every top-level test, which does not fit
+in CI: an instrumented run is 13 to 20 times slower than in the simulator.
+
+The top-level build is chosen by the usual build parameters. We measure on
+``NUM_TREES=1 OVF_ENTRIES=32``, because the C++ of the model grows with the
+number of instances and not with the RTL. That build has every RTL file of
+the default one (code kept only for larger builds by a generate condition
+has no points in it) and a third of its C++ (137 MB, verilated in 449 s and
+compiled in about 24 minutes on eight jobs under a load average near 50),
+and ``four_rule`` ran in 70 s there against 193 s on the default build in
+an earlier run.
+
+The last measurement ran the 64 tests of the eleven unit testbenches at
+their default parameters and eight top-level tests (``four_rule``,
+``key_profiles``, ``host_opcodes``, ``host_errors``, ``finding11_malformed``,
+``ecc_lookup_double``, ``ovf_directed``, ``ctr_slverr_resume``) on
+``NUM_TREES=1 OVF_ENTRIES=32``, with no exclusion beyond the list above:
+
+======================  ======================  ======================
+Tests                   Lines                   Branches
+======================  ======================  ======================
+Unit tests alone        99.1% (2602 of 2625)    95.4% (805 of 844)
+Top-level tests alone   94.8% (2485 of 2621)    87.9% (740 of 842)
+Both                    99.1% (2618 of 2641)    94.5% (807 of 854)
+======================  ======================  ======================
+
+Unit tests alone leave ``cla_top.sv`` without points, which fails the
+target, so at least one top-level test must run. ``cla_tree_count.sv``
+changed between the unit and the top-level builds of that run, so its row in
+the last line counts the top-level data only. Every test passed but
+``upd_ctr_pass``, whose testbench had changed after that build; rebuilt, it
+passes in Verilator too. The tests check their own cover
+points (see :doc:`test_plan`), so each passing test also hit those. The
+other top-level tests have not been run in Verilator with coverage.

@@ -46,11 +46,30 @@ module cla_tb_csr
     busy = 1'b1;
   endtask
 
+  // The nonblocking assignments of one time step are applied by Verilator in
+  // the order of their places in the code, not the order in which they ran. Each
+  // pin is therefore assigned at most once per time step: a transfer that
+  // ends normally has already dropped its valid at the handshake, and one cut
+  // short drops its pins and holds the port for one more clock, so the next
+  // caller cannot raise a valid in the same step.
+  task automatic release_port(input bit aborted);
+    if (aborted) begin
+      o_awvalid <= 1'b0;
+      o_wvalid  <= 1'b0;
+      o_bready  <= 1'b0;
+      o_arvalid <= 1'b0;
+      o_rready  <= 1'b0;
+      @(posedge i_clk);
+    end
+    busy = 1'b0;
+  endtask
+
   // A transfer cut short by reset or a timeout answers RESP_ABORT
   task automatic write_strb(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
                             output bit [1:0] resp);
     bit aw_done;
     bit w_done;
+    bit answered;
     int wait_cycles;
     acquire();
     o_awvalid <= 1'b1;
@@ -60,6 +79,7 @@ module cla_tb_csr
     o_wstrb   <= strb;
     aw_done = 1'b0;
     w_done = 1'b0;
+    answered = 1'b0;
     resp = RESP_ABORT;
     wait_cycles = 0;
     while (!(aw_done && w_done)) begin
@@ -81,6 +101,7 @@ module cla_tb_csr
         if (!i_rst_n || wait_cycles++ > TIMEOUT) break;
         if (i_bvalid && o_bready) begin
           resp = i_bresp;
+          answered = 1'b1;
           break;
         end
       end
@@ -89,10 +110,8 @@ module cla_tb_csr
       timeouts++;
       tb_env::protocol(1'b0, $sformatf("CSR write to 0x%03h got no answer", addr));
     end
-    o_awvalid <= 1'b0;
-    o_wvalid  <= 1'b0;
-    o_bready  <= 1'b0;
-    busy = 1'b0;
+    if (answered) o_bready <= 1'b0;
+    release_port(!answered);
   endtask
 
   task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit [1:0] resp);
@@ -100,11 +119,13 @@ module cla_tb_csr
   endtask
 
   task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    bit answered;
     int wait_cycles;
     acquire();
     o_arvalid <= 1'b1;
     o_araddr  <= addr;
     resp = RESP_ABORT;
+    answered = 1'b0;
     data = '0;
     wait_cycles = 0;
     forever begin
@@ -117,6 +138,7 @@ module cla_tb_csr
       if (i_rvalid && o_rready) begin
         data = i_rdata;
         resp = i_rresp;
+        answered = 1'b1;
         break;
       end
     end
@@ -124,9 +146,8 @@ module cla_tb_csr
       timeouts++;
       tb_env::protocol(1'b0, $sformatf("CSR read of 0x%03h got no answer", addr));
     end
-    o_arvalid <= 1'b0;
-    o_rready  <= 1'b0;
-    busy = 1'b0;
+    if (answered) o_rready <= 1'b0;
+    release_port(!answered);
   endtask
 
 endmodule

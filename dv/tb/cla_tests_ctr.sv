@@ -418,16 +418,44 @@ function automatic bit ctr_test_known(string name);
   endcase
 endfunction
 
+// One process per test, so that each test's inlined tasks become C++ of
+// their own rather than one function that the compiler takes minutes on
 initial begin
   wait (started);
-  if (ctr_test_known(selected)) begin
-    case (selected)
-      "ctr_repeat_hits": test_ctr_repeat_hits();
-      "ctr_read_clear_traffic": test_ctr_read_clear_traffic();
-      "ctr_slverr_resume": test_ctr_slverr_resume();
-      "ctr_ecc_inject": test_ctr_ecc_inject();
-      default: test_ctr_tbl_rd();
-    endcase
+  if (selected == "ctr_repeat_hits") begin
+    test_ctr_repeat_hits();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ctr_read_clear_traffic") begin
+    test_ctr_read_clear_traffic();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ctr_slverr_resume") begin
+    test_ctr_slverr_resume();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ctr_ecc_inject") begin
+    test_ctr_ecc_inject();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ctr_tbl_rd") begin
+    test_ctr_tbl_rd();
     finish_test();
   end
 end

@@ -1427,19 +1427,68 @@ function automatic bit ecc_test_known(string name);
   endcase
 endfunction
 
+// One process per test, so that each test's inlined tasks become C++ of
+// their own rather than one function that the compiler takes minutes on
 initial begin
   wait (started);
-  if (ecc_test_known(selected)) begin
-    case (selected)
-      "ecc_lookup_single": test_ecc_lookup_single();
-      "ecc_lookup_double": test_ecc_lookup_double();
-      "ecc_scrub_words": test_ecc_scrub_words();
-      "ecc_burst": test_ecc_burst();
-      "ecc_scrub_rate": test_ecc_scrub_rate();
-      "ecc_scrub_pass": test_ecc_scrub_pass();
-      "ecc_scrub_race": test_ecc_scrub_race();
-      default: test_ecc_scrub_reset();
-    endcase
+  if (selected == "ecc_lookup_single") begin
+    test_ecc_lookup_single();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_lookup_double") begin
+    test_ecc_lookup_double();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_scrub_words") begin
+    test_ecc_scrub_words();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_burst") begin
+    test_ecc_burst();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_scrub_rate") begin
+    test_ecc_scrub_rate();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_scrub_pass") begin
+    test_ecc_scrub_pass();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_scrub_race") begin
+    test_ecc_scrub_race();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_scrub_reset") begin
+    test_ecc_scrub_reset();
     finish_test();
   end
 end

@@ -471,15 +471,36 @@ function automatic bit ovf_test_known(string name);
   endcase
 endfunction
 
+// One process per test, so that each test's inlined tasks become C++ of
+// their own rather than one function that the compiler takes minutes on
 initial begin
   wait (started);
-  if (ovf_test_known(selected)) begin
-    case (selected)
-      "ovf_directed": test_ovf_directed();
-      "ovf_range": test_ovf_range();
-      "ovf_epochs": test_ovf_epochs();
-      default: test_ovf_ecc();
-    endcase
+  if (selected == "ovf_directed") begin
+    test_ovf_directed();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ovf_range") begin
+    test_ovf_range();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ovf_epochs") begin
+    test_ovf_epochs();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ovf_ecc_inject") begin
+    test_ovf_ecc();
     finish_test();
   end
 end

@@ -272,13 +272,20 @@ function automatic bit param_test_known(string name);
   endcase
 endfunction
 
+// One process per test, so that each test's inlined tasks become C++ of
+// their own rather than one function that the compiler takes minutes on
 initial begin
   wait (started);
-  if (param_test_known(selected)) begin
-    case (selected)
-      "key_profile_edges": test_key_profile_edges();
-      default: test_key_profile_switch();
-    endcase
+  if (selected == "key_profile_edges") begin
+    test_key_profile_edges();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "key_profile_switch") begin
+    test_key_profile_switch();
     finish_test();
   end
 end

@@ -9,8 +9,8 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ERROR_RE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
@@ -125,33 +125,68 @@ def main():
     for test in tests:
         groups.setdefault(build_key(test), []).append(test)
 
-    # The top-level testbench compiles to many large C++ files, so every build
-    # gets half the cores for its compiler (all of them when it builds alone)
-    # and the one with most tests starts first. The few files of a unit
-    # testbench leave the rest to the others.
+    # The top-level testbench compiles to hundreds of C++ files, so every build
+    # gets half the jobs for its compiler (all of them when it builds alone),
+    # which also bounds the memory of the compilers. Builds start in order of
+    # their number of tests.
     threads = max(1, args.jobs // max(1, min(2, len(groups))))
     order = sorted(groups, key=lambda key: -len(groups[key]))
 
     def one(test, executable, problem):
         if executable is None:
             build_log = work / build_key(test) / "build.log"
-            text = build_log.read_text(encoding="utf-8", errors="replace")
+            text = build_log.read_text(encoding="utf-8", errors="replace") \
+                if build_log.exists() else ""
             Path(test["log"]).write_text(text + problem + "\n", encoding="utf-8")
             result = f"fail {problem}"
         else:
+            start = time.monotonic()
             result = run(executable, test, args.timeout, args.coverage)
+            if "seconds" in test:
+                Path(test["seconds"]).write_text(f"{time.monotonic() - start:.0f}\n",
+                                                 encoding="utf-8")
         Path(test["result"]).write_text(result + "\n", encoding="utf-8")
 
-    # The runs of a testbench start as soon as its own build is done
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {pool.submit(build, args.verilator, work, groups[key][0], threads,
-                              args.build_timeout, args.coverage): key for key in order}
-        runs = []
-        for done in as_completed(builds):
-            executable, problem = done.result()
-            runs += [pool.submit(one, test, executable, problem) for test in groups[builds[done]]]
-        for done in runs:
-            done.result()
+    # A run of a testbench that is built goes ahead of the builds still
+    # waiting, so tests start as soon as their own testbench is ready
+    pending = [("build", key) for key in order]
+    lock = threading.Condition()
+    busy = [0]
+
+    def worker():
+        while True:
+            with lock:
+                while not pending and busy[0] > 0:
+                    lock.wait()
+                if not pending:
+                    lock.notify_all()
+                    return
+                runs = [index for index, item in enumerate(pending) if item[0] == "run"]
+                item = pending.pop(runs[0] if runs else 0)
+                busy[0] += 1
+            try:
+                if item[0] == "build":
+                    key = item[1]
+                    try:
+                        executable, problem = build(args.verilator, work, groups[key][0],
+                                                    threads, args.build_timeout, args.coverage)
+                    except OSError as err:
+                        executable, problem = None, f"build could not run: {err}"
+                    with lock:
+                        pending.extend(("run", test, executable, problem)
+                                       for test in groups[key])
+                else:
+                    one(*item[1:])
+            finally:
+                with lock:
+                    busy[0] -= 1
+                    lock.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
     return 0
 
 

@@ -1237,6 +1237,24 @@ module cla_tree_tb
     read_check(TBL_ROOT, 0, 0, 1);
   endtask
 
+  // A test that sets each root once depends on that root for all its walks.
+  // We try clean roots of the region until the model walks some keys through
+  // three or more nodes, because a random root (or an error in it) can leave
+  // every walk shallow.
+  task automatic write_deep_root(input bit gen, input int unsigned region);
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      int unsigned deep;
+      write_root(gen, make_root(region), 0);
+      deep = 0;
+      for (int k = 0; k < 64; k++) begin
+        walk_result_t walk;
+        walk = model_walk(make_key(), gen);
+        if (walk.nodes >= 3) deep++;
+      end
+      if (deep >= 4) return;
+    end
+  endtask
+
   // Generation g lives in region g. While keys of one generation run, every
   // word of the other region is scrubbed and read back.
   task automatic test_scrub();
@@ -1244,6 +1262,8 @@ module cla_tree_tb
     inject_percent = 30;
     build_tree(0, 0, 1);
     build_tree(1, 1, 1);
+    write_deep_root(0, 0);
+    write_deep_root(1, 1);
     for (int round = 0; round < 2; round++) begin
       bit live;
       live = round % 2;
@@ -1259,6 +1279,12 @@ module cla_tree_tb
     scrub_races();
     run_traffic(1000, 100, -1);
     drain();
+
+    // Root scrubs of a corrected and an uncorrectable word, with no traffic
+    for (int unsigned inject = 1; inject <= 2; inject++) begin
+      write_root(1'(inject), make_root(inject % 2), inject);
+      scrub_check(TBL_ROOT, 0, 0, 1'(inject));
+    end
   endtask
 
   task automatic require(input bit ok, input string what);
