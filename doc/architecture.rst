@@ -188,18 +188,31 @@ with keys in flight can reach it.
 ``LIVE[g]`` until the result of each ``g`` key leaves the output port, so
 results held by backpressure still count. Every table write waits until the
 other generation ``N`` has no key in flight. ``COMMIT`` waits until every
-earlier operation has been applied and then flips ``C`` between two key
-slots. The generation protocol was model-checked before the RTL was written
+earlier table operation has been applied and then flips ``C`` between two
+key slots. A counter read does not hold it back (see below). The generation protocol was model-checked before the RTL was written
 (:doc:`gen_model`).
 
 Every table unit (each tree, each bucket unit, the action table, the
-counters and the overflow bank) has one access register. ``cla_gen`` issues one operation at a
-time, in ring order, to the unit that owns the table, and the unit applies it
-in the first cycle in which the SRAMs it touches have no lookup, then reports
-done with read data. Free
-cycles come from gaps in the key stream and from no-op levels and masked
-stages. While a host operation waits, ``cla_gen`` also takes one key slot in
-every ``UPD_SHARE`` by holding the key port's ready low.
+counters and the overflow bank) has one access register. ``cla_gen`` issues
+table operations one at a time, in ring order, to the unit that owns the
+table, and the unit applies it in the first cycle in which the SRAMs it
+touches have no lookup, then reports done with read data. Free cycles come
+from gaps in the key stream and from no-op levels and masked stages. While a
+host operation waits, ``cla_gen`` also takes one key slot in every
+``UPD_SHARE`` by holding the key port's ready low.
+
+A counter read is the slow case, because its free slots reach ``cla_ctr``
+about ``ctr_lookup_delay`` cycles after the key port. ``cla_gen`` therefore
+sends a counter read on a side path and goes on with the ring: the
+``COMMIT`` behind it flips ``C``, and the old generation drains while the
+read travels. Writes and ``COMMIT``\ s may pass the read, three at most.
+Their completions carry no data, so ``cla_gen`` only counts them and sends
+them to the engine after the read's own completion, which keeps completions
+in ring order without a reorder buffer. A read (table or counter) never
+passes and is never passed while it is out, and the next counter read waits
+until the passed completions have left. With a ``CTR_RD`` among every nine
+writes and keys in 119 of 120 cycles, the longest gap between landed writes
+went from 139 to 86 cycles on the default build at ``UPD_SHARE = 32``.
 
 The command engine checks each descriptor before it hands it over, including
 the generation tag against the generation that will be current when the
@@ -222,10 +235,12 @@ Departures from the plan
 * The counter copy of a key is fixed by the parity of its acceptance cycle,
   which the specification states, so the testbench can predict every hit
   count.
-* ``cla_gen`` keeps one host operation outstanding at a time instead of one
-  per unit (scrubs may be outstanding at several units at once). Ring order across units then holds without a reorder buffer for
-  completions, and a ``COMMIT`` only has to wait for that one operation. The
-  write-rate target is met this way (:doc:`test_plan_host`).
+* ``cla_gen`` keeps one table operation outstanding at a time instead of one
+  per unit (scrubs may be outstanding at several units at once), plus one
+  counter read on a side path. Ring order across units then holds without a
+  reorder buffer for completions, and a ``COMMIT`` only has to wait for that
+  one table operation. The write-rate target is met this way
+  (:doc:`test_plan_host`).
 * Root select has a cycle of its own (see the pipeline table). The first walk
   of each root is decoded when the root register is written, so that cycle
   only selects.

@@ -26,9 +26,9 @@ list when it fails.
      - Per-generation fields sit in storage of their own: two child-base
        SRAMs per level, two visibility SRAMs per tree, root registers per
        generation.
-     - ``finding1_base_write`` (top level). The formal proof that
-       per-generation storage ``g`` is written only while ``LIVE[g]`` is zero
-       is not written yet.
+     - ``finding1_base_write`` (top level), and the ``interlock`` proof of
+       ``make formal``: no write of generation ``g`` storage is dispatched
+       while a lookup of ``g`` is in flight (see :doc:`formal`).
    * - 2
      - After a ``COMMIT``, an ``ACT_WR`` to an action index that only the old
        generation still reaches lands while old keys are in flight, and an
@@ -96,9 +96,13 @@ list when it fails.
        the drain and then for a gap, up to about 195 cycles.
      - high
      - The forced share runs while a host operation waits on the interlock;
-       the write-rate test programs ``UPD_SHARE`` and states it.
-     - ``host_write_rate``, which states the ``UPD_SHARE`` it programs and
-       prints the longest gap.
+       the write-rate test programs ``UPD_SHARE`` and states it. A counter
+       read goes on a side path of ``cla_gen``, so a ``COMMIT`` behind it
+       starts the drain while the read waits for its slots.
+     - ``host_write_rate`` (no counter reads), ``host_write_rate_seed30``
+       and ``host_write_rate_seed31`` (a ``CTR_RD`` among every nine
+       writes), which state the ``UPD_SHARE`` they program and print the
+       longest gap; ``gen_ctr_overlap`` and ``upd_ctr_pass`` (unit).
    * - 10
      - A counter read under gaps of one parity never gets a free cycle of the
        other copy.

@@ -467,14 +467,25 @@ current when the descriptor executes, so it takes every earlier ``COMMIT`` of
 the ring into account. The tag of a shared-only write is ignored.
 
 ``COMMIT`` waits until every earlier descriptor's table operation has been
-applied, then sets ``C`` to ``N`` between two key slots. A key stamped before
-that point finishes on the old generation, and a key stamped after it uses
+applied, then sets ``C`` to ``N`` between two key slots. A counter read
+(``CTR_RD``, or ``TBL_RD`` of a counter copy) does not hold it back: while a
+counter read waits for its free slots, a ``COMMIT`` and the writes behind it
+go ahead, up to three operations past one counter read. A key stamped before
+the switch finishes on the old generation, and a key stamped after it uses
 the new one. Two ``COMMIT`` descriptors in a row are legal; the results'
 ``gen`` bit then does not show the first one. Keys accepted at the key port
 in the three cycles before the switch may be stamped with either generation,
 because stamping happens inside the block: a checker must accept for each key
 any generation in force between its acceptance and its result, and must see
 generations change only in key order.
+
+A counter read that a ``COMMIT`` has passed still reads each copy in a free
+slot of that copy, so its sum counts every hit that reached the copy before
+that slot, including hits of keys stamped with the new generation. Counters
+belong to no generation, and each hit is still counted exactly once, in the
+returned sum or in the counter after the read. The completion of the
+``COMMIT`` is written after the read's, so ``GEN`` and the ``gen`` bit of the
+results can show the new generation before that completion arrives.
 
 The host's cycle is: write generation ``N`` (new shared words only where no
 generation can reach them), ``COMMIT``, then bring the old generation's
@@ -504,9 +515,10 @@ stream has a natural gap (an edge at which no key is accepted) of the other
 parity, ``o_key_tready`` is held low at the next edge. After a ``COMMIT`` the next write waits for the
 old generation to drain (about ``LATENCY`` cycles) and then for a free cycle,
 so the longest gap between landed writes is about ``LATENCY + UPD_SHARE``.
-With keys in 119 of every 120 cycles and ``UPD_SHARE = 32`` (the reset
-value) at least one table write lands every 130 cycles in every shipped
-build.
+A counter read ahead of the ``COMMIT`` does not add to it, because the drain
+starts while the read waits. With keys in 119 of every 120 cycles and
+``UPD_SHARE = 32`` (the reset value) at least one table write lands every 130
+cycles in every shipped build, with or without counter reads in the ring.
 
 Command ring
 ------------
@@ -519,6 +531,11 @@ The host places 128-byte descriptors in a ring of ``CMD_SIZE`` entries at
 executed descriptor it writes one 16-byte completion into the completion ring
 (``CPL_SIZE`` entries at ``CPL_BASE``, 16-byte aligned) at ``CPL_PROD``,
 in ring order, and advances ``CPL_PROD`` once the write response is OKAY.
+Completions keep ring order even where operations overlap: the completion of
+a write or ``COMMIT`` that went ahead of a counter read is written after the
+read's. On an AXI error on the read's completion, those later completions are
+kept with it and written again on ``RESUME``. Their operations have run once
+and do not run again.
 ``INT_STATUS.CPL`` is set then. The engine never lets the completion ring
 hold more than ``CPL_SIZE - 1`` completions (``CPL_PROD`` one behind
 ``CPL_CONS`` means full), and waits while it is full. Indices wrap from
@@ -758,7 +775,11 @@ write to either half of a 64-bit count clears all of it, and an event in the
 cycle of the clear still counts. A read of a ``_LO`` half latches the
 ``_HI`` half, which a later read of ``_HI`` returns. ``BUSY`` is set while
 work is held anywhere in the engine or the ring runs with ``CMD_CONS`` not
-equal to ``CMD_PROD``. ``SAVED_CPL`` reads zero while no completion is kept.
+equal to ``CMD_PROD``. After a halt, ``BUSY`` stays set only while
+completion or readback writes wait for their responses or descriptor fetches
+already issued are still returning, so a ``STATUS`` read that shows
+``HALTED`` with none of these outstanding shows ``BUSY`` clear.
+``SAVED_CPL`` reads zero while no completion is kept.
 The lookup, hit and miss counts count results as they are formed, before the
 result FIFO, so they may run ahead of the result port by the FIFO's content.
 ``INT_STATUS.LOG`` is set whenever an entry enters the error log.
@@ -963,8 +984,15 @@ Write and ``COMMIT``                          In ring order. ``COMMIT`` waits fo
                                               write to land, and later writes wait for the
                                               ``COMMIT`` and then for the interlock.
 Two operations to one table unit              Applied in ring order.
-Operations to different units                 Applied in ring order (the engine issues one
-                                              operation at a time to the tables).
+Operations to different units                 Applied in ring order, except that writes and
+                                              ``COMMIT`` may pass a counter read (next row).
+                                              A table read waits until every earlier
+                                              operation has completed.
+``CTR_RD`` and a later ``COMMIT`` or write    Up to three later writes and ``COMMIT``\ s may
+                                              take effect before the counter read. Their
+                                              completions follow the read's, in ring order,
+                                              each exactly once. The read's sum may include
+                                              hits of keys of the new generation.
 Profile or ``DEFAULT_ACTION`` write and keys  Takes effect within two cycles; the order with
                                               keys in flight is free.
 ``FAIL_ACTION`` write and error results       Same as above.

@@ -7,15 +7,22 @@
 -- waits in the result FIFO until the consumer takes it. A unit applies its
 -- pending operation only in a cycle in which its slot holds no lookup.
 --
+-- A counter read goes to a third unit on a side path. It holds no table
+-- word and applies in a cycle without a lookup in slot 1. Writes and COMMITs
+-- may pass it, up to PASS_MAX of them, and their completions are held until
+-- the read has completed. The queue has one entry here, because with two
+-- the side path took the model past five minutes.
+--
 -- The BUG_ switches turn on faults that the unit testbench replays as
 -- directed cases, and the other switches select the variants listed in
 -- doc/gen_model.rst. Every switch is false in the model that make model runs.
 
 const
   FIFO_DEPTH: 2;          -- result FIFO entries, and so credits
-  QUEUE_DEPTH: 2;         -- operation queue in cla_gen
+  QUEUE_DEPTH: 1;         -- operation queue in cla_gen (2 in the RTL)
   KEY_SEQ_MOD: 3;         -- key sequence numbers, FIFO_DEPTH + 1
-  OP_SEQ_MOD: 4;          -- operation sequence numbers, QUEUE_DEPTH + 2
+  PASS_MAX: 2;            -- ops that may pass a counter read (3 in the RTL)
+  OP_SEQ_MOD: 5;          -- operation sequence numbers, QUEUE_DEPTH + PASS_MAX + 2
   SHARE: 2;               -- forced slot once in SHARE cycles while an op waits
 
   KEYS_EVERY_CYCLE: false;       -- a key is offered in every cycle
@@ -26,6 +33,7 @@ const
   BUG_PIPELINED: false;          -- one op per unit outstanding, not one in all
   BUG_TAG_C: false;              -- host may tag a per-generation write with C
   BUG_NO_SHARE: false;           -- never force a slot
+  BUG_PASS_READ: false;          -- a table read may pass a counter read
   STAMP_AFTER_COMMIT: false;     -- a key in the COMMIT cycle takes the new generation
 
 type
@@ -40,8 +48,10 @@ type
   queue_idx_t: 0..QUEUE_DEPTH-1;
   queue_count_t: 0..QUEUE_DEPTH;
   share_t: 0..SHARE-1;
+  pass_t: 0..PASS_MAX;
+  pass_idx_t: 0..PASS_MAX-1;
 
-  kind_t: enum { WR_ROOT, WR_SHARED, RD_SHARED, COMMIT };
+  kind_t: enum { WR_ROOT, WR_SHARED, RD_SHARED, RD_CTR, COMMIT };
 
   -- addr: generation tag of WR_ROOT, word of WR_SHARED and RD_SHARED
   -- data: write data, or the value a read must return
@@ -87,6 +97,11 @@ var
   queue_count: queue_count_t;
   outstanding: array [unit_t] of boolean;
   share_count: share_t;
+  side: acc_t;                    -- counter read on the side path
+  passed: pass_t;                 -- ops that passed it, not yet completed
+  main_pass: boolean;             -- the outstanding table op passed it
+  held: array [pass_idx_t] of seq_t;  -- returned, completion held
+  held_count: pass_t;
 
   -- table units
   acc: array [unit_t] of acc_t;
@@ -133,6 +148,11 @@ end;
 function any_outstanding(): boolean;
 begin
   return outstanding[0] | outstanding[1];
+end;
+
+function passing(): boolean;
+begin
+  return side.valid | passed != 0;
 end;
 
 function stamped_keys(g: gen_t): live_t;
@@ -198,6 +218,11 @@ begin
   undefine queue;
   queue_count := 0;
   share_count := 0;
+  clear_acc(side);
+  passed := 0;
+  main_pass := false;
+  undefine held;
+  held_count := 0;
 
   host_cur := 0;
   next_op_seq := 0;
@@ -220,6 +245,7 @@ rule "cycle"
   -- fields an op does not take stay at zero
   (!push | kind = WR_ROOT | kind = WR_SHARED | data = 0) &
   (!push | kind != COMMIT | addr = 0) &
+  (!push | kind != RD_CTR | addr = 0) &
   (!push | kind != WR_ROOT | addr = 0 | BUG_TAG_C) &
   -- the host writes shared words only out of the current generation's reach
   (!push | kind != WR_SHARED | addr != host_root[host_cur])
@@ -237,6 +263,11 @@ var
   ret_unit_valid: array [unit_t] of boolean;
   ret_op: array [unit_t] of op_t;
   ret_data: array [unit_t] of bit_t;
+  side_ret: boolean;
+  held_emit: boolean;
+  emitted: 0..2;
+  was_passing: boolean;
+  dispatch_side: boolean;
   leaving: key_t;
   stamped: key_t;
   cur_next: gen_t;
@@ -260,6 +291,9 @@ begin
       host_shared[addr] := data;
     case RD_SHARED:
       new_op.data := host_shared[addr];
+    case RD_CTR:
+      undefine new_op.addr;
+      undefine new_op.data;
     case COMMIT:
       undefine new_op.addr;
       undefine new_op.data;
@@ -268,11 +302,14 @@ begin
   end;
 
   -- key port ready, a function of this cycle's registers
-  waiting := queue_count != 0 | any_outstanding();
+  waiting := queue_count != 0 | any_outstanding() | side.valid;
   forced := waiting & share_count = SHARE - 1 & !BUG_NO_SHARE;
   key_ready := credits != 0 & !forced;
 
   -- unit returns of last cycle's applied operations
+  side_ret := side.valid & side.applied;
+  held_emit := held_count != 0 & !side.valid;
+  was_passing := passing();
   for u: unit_t do
     ret_unit_valid[u] := acc[u].valid & acc[u].applied;
     if ret_unit_valid[u] then
@@ -325,37 +362,74 @@ begin
       case RD_SHARED:
         acc[u].rdata := shared[acc[u].op.addr];
       else
-        error "COMMIT at a table unit";
+        error "COMMIT or counter read at a table unit";
       end;
       acc[u].applied := true;
     end;
   end;
+  if side.valid & !side.applied & !slot[1].valid then
+    side.applied := true;
+  end;
 
-  -- dispatch the queue head, in order
+  -- dispatch the queue head, in order. A counter read goes to the side path
+  -- once no table op is out; a read waits while anything passes it.
   dispatch := false;
+  dispatch_side := false;
   commit := false;
   if queue_count != 0 then
     head := queue[0];
     if head.kind = COMMIT then
-      commit := !any_outstanding() | BUG_EARLY_COMMIT;
+      commit := (!any_outstanding() | BUG_EARLY_COMMIT) & passed < PASS_MAX;
+    elsif head.kind = RD_CTR then
+      dispatch_side := !side.valid & !any_outstanding() & !was_passing;
     else
       dispatch := !acc[op_unit(head)].valid & !outstanding[op_unit(head)] &
                   (!any_outstanding() | BUG_PIPELINED) &
-                  (!is_write(head) | live[other(cur)] = 0 | BUG_NO_INTERLOCK);
+                  (!is_write(head) | live[other(cur)] = 0 | BUG_NO_INTERLOCK) &
+                  (is_write(head) ? passed < PASS_MAX : !was_passing | BUG_PASS_READ);
     end;
   else
     undefine head;
   end;
 
-  -- completions, in op order; a return frees its unit in the next cycle
+  -- completions, in op order: the side read's, then the held ones one a
+  -- cycle, and a table op that passed nothing straight away. A return frees
+  -- its unit in the next cycle.
+  emitted := 0;
+  if side_ret then
+    assert side.op.seq = next_done_seq "counter read completed out of order";
+    next_done_seq := seq_inc(next_done_seq);
+    emitted := emitted + 1;
+    clear_acc(side);
+  end;
+  if held_emit then
+    assert held[0] = next_done_seq "held completion out of order";
+    next_done_seq := seq_inc(next_done_seq);
+    emitted := emitted + 1;
+    for i: pass_idx_t do
+      if i + 1 < held_count then
+        held[i] := held[i + 1];
+      else
+        undefine held[i];
+      end;
+    end;
+    held_count := held_count - 1;
+    passed := passed - 1;
+  end;
   for u: unit_t do
     if ret_unit_valid[u] then
       assert outstanding[u] "return from a unit with nothing outstanding";
-      assert ret_op[u].seq = next_done_seq "completion out of order";
       if ret_op[u].kind = RD_SHARED then
         assert ret_data[u] = ret_op[u].data "read returned stale data";
       end;
-      next_done_seq := seq_inc(next_done_seq);
+      if main_pass then
+        held[held_count] := ret_op[u].seq;
+        held_count := held_count + 1;
+      else
+        assert ret_op[u].seq = next_done_seq "completion out of order";
+        next_done_seq := seq_inc(next_done_seq);
+        emitted := emitted + 1;
+      end;
       outstanding[u] := false;
       clear_acc(acc[u]);
     end;
@@ -364,11 +438,19 @@ begin
   cur_next := cur;
   if commit then
     assert head.seq = next_apply_seq "COMMIT before an earlier op was applied";
-    assert head.seq = next_done_seq "COMMIT before an earlier op completed";
     next_apply_seq := seq_inc(next_apply_seq);
-    next_done_seq := seq_inc(next_done_seq);
+    if was_passing then
+      held[held_count] := head.seq;
+      held_count := held_count + 1;
+      passed := passed + 1;
+    else
+      assert head.seq = next_done_seq "COMMIT before an earlier op completed";
+      next_done_seq := seq_inc(next_done_seq);
+      emitted := emitted + 1;
+    end;
     cur_next := other(cur);
   end;
+  assert emitted <= 1 "two completions in one cycle";
 
   if dispatch then
     acc[op_unit(head)].valid := true;
@@ -376,10 +458,24 @@ begin
     acc[op_unit(head)].op := head;
     undefine acc[op_unit(head)].rdata;
     outstanding[op_unit(head)] := true;
+    main_pass := was_passing;
+    if was_passing then
+      assert is_write(head) "a read passed a counter read";
+      passed := passed + 1;
+    end;
+  end;
+
+  -- a counter read is ordered against table ops where it is dispatched
+  if dispatch_side then
+    assert head.seq = next_apply_seq "counter read dispatched ahead of an earlier op";
+    next_apply_seq := seq_inc(next_apply_seq);
+    side.valid := true;
+    side.applied := false;
+    side.op := head;
   end;
 
   -- pop the head and take the new op
-  if dispatch | commit then
+  if dispatch | dispatch_side | commit then
     for i: queue_idx_t do
       if i < QUEUE_DEPTH - 1 then
         queue[i] := queue[i + 1];
@@ -468,6 +564,17 @@ begin
       acc[u].op.seq := (acc[u].op.seq + OP_SEQ_MOD - next_done_seq) % OP_SEQ_MOD;
     end;
   end;
+  if side.valid then
+    side.op.seq := (side.op.seq + OP_SEQ_MOD - next_done_seq) % OP_SEQ_MOD;
+  end;
+  for i: pass_idx_t do
+    if i < held_count then
+      held[i] := (held[i] + OP_SEQ_MOD - next_done_seq) % OP_SEQ_MOD;
+    end;
+  end;
+  if !outstanding[0] & !outstanding[1] then
+    main_pass := false;
+  end;
   for i: fifo_idx_t do
     if i < fifo_count then
       fifo[i].seq := (fifo[i].seq + KEY_SEQ_MOD - next_leave_seq) % KEY_SEQ_MOD;
@@ -498,6 +605,10 @@ invariant "LIVE counts the stamped keys"
 invariant "at most one operation outstanding"
   BUG_PIPELINED | !(outstanding[0] & outstanding[1]);
 
+invariant "passed ops are out, held or a COMMIT"
+  held_count <= passed &
+  (passed = 0 | side.valid | held_count != 0 | (any_outstanding() & main_pass));
+
 -- Every queued operation, COMMIT included, can still complete.
 liveness "operations drain"
-  queue_count = 0 & !any_outstanding();
+  queue_count = 0 & !any_outstanding() & !side.valid & held_count = 0;

@@ -4,9 +4,12 @@
 // slots and the counter scrub hold), stamp every key with the current
 // generation C and count the keys in flight per generation until their
 // results leave. Host operations go to the table units one at a time and in
-// order, and scrub operations fill in behind them, at most one per unit. A
-// write waits for LIVE[N] to reach zero, and a COMMIT waits until every
-// earlier host operation has returned, then flips C between two key slots.
+// order, except that a counter read runs on a side path, so the COMMIT and
+// the writes behind it need not wait for its slots to reach cla_ctr.
+// Scrub operations fill in behind the host, at most one per unit. A write
+// waits for LIVE[N] to reach zero, a COMMIT waits until every earlier table
+// operation has returned and then flips C between two key slots, and
+// completions still leave in op order.
 module cla_gen
   import cla_pkg::*;
 #(
@@ -59,6 +62,10 @@ module cla_gen
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SHARE_W = 16;
   localparam int unsigned CTR_UNIT = ctr_unit(NUM_TREES);
+  // The engine keeps four completions, so no more than three ops can ever
+  // be behind one counter read
+  localparam int unsigned PASS_MAX = 3;
+  localparam int unsigned PASS_W = $clog2(PASS_MAX + 1);
 
   // Every key accepted in one pass of the credit loop must find a credit
   if (CREDITS < latency(NODE_STAGES, BUCKET_STAGES) + CREDIT_LOOP + 1) begin : g_depth_check
@@ -149,11 +156,15 @@ module cla_gen
   assign o_op_ready = queue_ready_r;
 
   // ---------------------------------------------------------------------------
-  // Host dispatch, one operation outstanding at a time
+  // Host dispatch: one table operation outstanding, plus one counter read on
+  // the side path
   // ---------------------------------------------------------------------------
   host_op_t                    head;
   logic                        head_valid;
   logic                        head_write;
+  logic                        head_side;
+  logic                        passing;
+  logic                        pass_room;
   logic                        head_go;
   logic                        unit_ready;
   logic                        live_n_zero;
@@ -165,6 +176,15 @@ module cla_gen
   logic        [NUM_UNITS-1:0] host_ret;
   logic                        ret_hit;
   acc_ret_t                    ret_data;
+
+  // Side path and the completions that passed it
+  logic                        side_out_r;
+  logic                        side_ret;
+  logic                        outstanding_pass_r;
+  logic        [   PASS_W-1:0] passed_r;
+  logic        [   PASS_W-1:0] held_r;
+  logic                        held_emit;
+  logic                        direct_emit;
 
   // Scrub state per unit: sent and not returned, returned and not reported
   logic        [NUM_UNITS-1:0] scrub_out_r;
@@ -186,15 +206,25 @@ module cla_gen
   assign head = queue_r[0];
   assign head_valid = queue_count_r != '0;
   assign head_write = head.op.write_a || head.op.write_b;
+  assign head_side = head.unit == UNIT_W'(CTR_UNIT) && !head_write;
   assign live_n_zero = live_r[~gen_r] == '0;
 
+  // An op that goes while a counter read is out, or while completions that
+  // passed one are still held, passes it. Its completion is held until the
+  // read's has left. Only writes and COMMITs pass, because their
+  // completions carry no data, so a count is enough to hold them.
+  assign passing  = side_out_r || passed_r != '0;
+  assign pass_room = passed_r != PASS_W'(PASS_MAX);
+
   // The head would go now if its unit were free
-  assign head_go = head_valid && !head.commit && !outstanding_r && (!head_write || live_n_zero);
+  assign head_go = head_valid && !head.commit && !outstanding_r &&
+      (head_write ? live_n_zero && pass_room : !passing);
+
   assign head_wants = head_go ? head_sel : '0;
   assign unit_ready = (head_sel & i_acc_ready & ~scrub_out_r) != '0;
 
   assign dispatch = head_go && unit_ready;
-  assign commit_go = head_valid && head.commit && !outstanding_r;
+  assign commit_go = head_valid && head.commit && !outstanding_r && pass_room;
   assign op_pop = dispatch || commit_go;
 
   // Scrubs take what the host leaves, one per unit. A unit the head wants is
@@ -228,6 +258,13 @@ module cla_gen
   assign scrub_ret = i_ret_valid & scrub_out_r;
   assign host_ret  = outstanding_r ? i_ret_valid & outstanding_sel_r & ~scrub_out_r : '0;
   assign ret_hit   = host_ret != '0;
+  assign side_ret  = side_out_r && i_ret_valid[CTR_UNIT] && !scrub_out_r[CTR_UNIT];
+
+  // Completion order: the side read's return, then the held ones, one a cycle.
+  // A return or COMMIT that did not pass goes straight out; it can only meet
+  // an idle side path with nothing held.
+  assign held_emit   = held_r != '0 && !side_out_r;
+  assign direct_emit = (ret_hit && !outstanding_pass_r) || (commit_go && !passing);
 
   always_comb begin
     ret_data = '0;
@@ -238,23 +275,37 @@ module cla_gen
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      outstanding_r     <= 1'b0;
-      outstanding_sel_r <= '0;
-      o_done_valid      <= 1'b0;
+      outstanding_r      <= 1'b0;
+      outstanding_sel_r  <= '0;
+      outstanding_pass_r <= 1'b0;
+      side_out_r         <= 1'b0;
+      passed_r           <= '0;
+      held_r             <= '0;
+      o_done_valid       <= 1'b0;
     end else begin
-      if (dispatch) begin
-        outstanding_r     <= 1'b1;
-        outstanding_sel_r <= head_sel;
+      if (dispatch && !head_side) begin
+        outstanding_r      <= 1'b1;
+        outstanding_sel_r  <= head_sel;
+        outstanding_pass_r <= passing;
       end else if (ret_hit) begin
         outstanding_r <= 1'b0;
       end
-      o_done_valid <= ret_hit || commit_go;
+
+      if (dispatch && head_side) side_out_r <= 1'b1;
+      else if (side_ret) side_out_r <= 1'b0;
+
+      passed_r <= passed_r + PASS_W'((dispatch || commit_go) && passing) - PASS_W'(held_emit);
+      held_r <= held_r + PASS_W'(ret_hit && outstanding_pass_r) + PASS_W'(commit_go && passing) -
+          PASS_W'(held_emit);
+      o_done_valid <= direct_emit || side_ret || held_emit;
     end
   end
 
-  // A COMMIT completes with zero data
+  // A COMMIT and every held completion carry zero data
   always_ff @(posedge i_clk) begin
-    o_done <= ret_hit ? ret_data : '0;
+    if (side_ret) o_done <= i_ret[CTR_UNIT];
+    else if (ret_hit && !outstanding_pass_r) o_done <= ret_data;
+    else o_done <= '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -329,7 +380,7 @@ module cla_gen
   logic                ready_r;
 
   assign credits_nxt = credits_r - CREDIT_W'(i_key_accept) + CREDIT_W'(i_leave_valid);
-  assign waiting = i_host_pending || head_valid || outstanding_r;
+  assign waiting = i_host_pending || head_valid || outstanding_r || side_out_r;
   // The compare is a bound, not a match, so a smaller UPD_SHARE written
   // during a wait takes effect at once
   assign force_nxt = waiting && share_on_r && share_count_r >= share_last_r;
@@ -339,7 +390,7 @@ module cla_gen
   // ctr_lookup_delay cycles to reach the counters, so pairs made while the op
   // still queues behind another are the ones it will use.
   always_comb begin
-    ctr_waiting = outstanding_r && outstanding_sel_r[CTR_UNIT];
+    ctr_waiting = side_out_r || outstanding_r && outstanding_sel_r[CTR_UNIT];
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (32'(queue_count_r) > i && !queue_r[i].commit && queue_r[i].unit == UNIT_W'(CTR_UNIT)) begin
         ctr_waiting = 1'b1;
@@ -434,10 +485,40 @@ module cla_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid && !head.commit |-> !head.op.scrub);
 
-  // Every return belongs to the host op or to a scrub in that unit
+  // Every return belongs to a host op or to a scrub in that unit
+  logic [NUM_UNITS-1:0] side_sel;
+
+  always_comb begin
+    side_sel = '0;
+    side_sel[CTR_UNIT] = side_out_r;
+  end
+
   a_ret_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_ret_valid & ~scrub_out_r & ~(outstanding_r ? outstanding_sel_r : '0)) == '0);
+      (i_ret_valid & ~scrub_out_r & ~(outstanding_r ? outstanding_sel_r : '0) & ~side_sel) == '0);
+
+  a_side_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dispatch && head_side |-> !side_out_r && !outstanding_r && passed_r == '0);
+
+  a_side_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      side_out_r |-> !(outstanding_r && outstanding_sel_r[CTR_UNIT]));
+
+  // Only writes and COMMITs pass a counter read
+  a_pass_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch && passing |-> head_write);
+
+  a_held_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= passed_r);
+
+  a_passed_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed_r != '0 |-> side_out_r || held_r != '0 || outstanding_r && outstanding_pass_r);
+
+  a_emit_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({direct_emit, side_ret, held_emit}));
 
   a_host_ret_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_ret));
@@ -514,8 +595,10 @@ module cla_gen
   a_done_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> ops_done < ops_taken);
 
+  // Queue, side op, passed ops and the done register
   a_done_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ops_taken - ops_done <= QUEUE_DEPTH + 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ops_taken - ops_done <= QUEUE_DEPTH + PASS_MAX + 2);
 `endif
 
   // One-expression forms of the key properties for the formal flow
@@ -543,6 +626,13 @@ module cla_gen
 
   f_one_outstanding :
   assert property (@(posedge i_clk) !i_rst_n || !dispatch || !outstanding_r);
+
+  f_emit_one :
+  assert property (@(posedge i_clk)
+      !i_rst_n || (32'(direct_emit) + 32'(side_ret) + 32'(held_emit) <= 1));
+
+  f_pass_write :
+  assert property (@(posedge i_clk) !i_rst_n || !(dispatch && passing) || head_write);
 
   f_scrub_behind_host :
   assert property (@(posedge i_clk) !i_rst_n || !(dispatch && scrub_dispatch));

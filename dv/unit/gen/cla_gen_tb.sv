@@ -25,6 +25,7 @@ module cla_gen_tb #(
   localparam int unsigned WORDS = 4;
   // Cycles from a key's acceptance to its slot at the counter unit model
   localparam int unsigned CTR_DELAY = 12;
+  localparam int unsigned PASS_MAX = 3;  // ops that may pass one counter read
   localparam int unsigned HISTORY = 2 + 5 * NUM_UNITS + CTR_DELAY + 8;
 
   logic clk;
@@ -199,12 +200,18 @@ module cla_gen_tb #(
   int unsigned accepted;
   int unsigned left;
   int unsigned live_ref[2];
-  int unsigned epoch;  // COMMITs completed
+  int unsigned epoch;  // COMMITs applied (GEN flips)
   int unsigned last_epoch;  // epoch of the last stamped key
   int unsigned next_lk_id;
 
   op_rec_t op_source[$];  // ops the engine will hand over
   op_rec_t op_taken[$];  // taken by the DUT, not yet dispatched or committed
+  int unsigned passed;  // ops that went past a counter read, completion not seen
+  bit passing_id[int unsigned];
+  bit applied_id[int unsigned];
+  int unsigned passes_seen;
+  bit passing_cycle;  // a counter read out or passed ops held, in this cycle
+  bit passing_prev;
   op_rec_t op_done[$];  // taken, completion not yet seen
   int unsigned next_op_id;
   bit ring_gen;  // generation after every queued COMMIT
@@ -388,6 +395,11 @@ module cla_gen_tb #(
     res_fifo.delete();
     op_source.delete();
     op_taken.delete();
+    passed = 0;
+    passing_cycle = 1'b0;
+    passing_prev = 1'b0;
+    passing_id.delete();
+    applied_id.delete();
     op_done.delete();
     lk_history.delete();
     accept_history.delete();
@@ -531,8 +543,28 @@ module cla_gen_tb #(
     while (lk_history.size() != 0 && lk_history[0] < cycle - HISTORY) void'(lk_history.pop_front());
   endtask
 
-  // Completions in ring order
+  // Completions in ring order. GEN flips when the COMMIT at the head goes,
+  // which is ahead of its completion when it passes a counter read.
   task automatic sample_completions();
+    if (gen != epoch[0]) begin
+      check(op_taken.size() != 0 && op_taken[0].op.commit, "GEN flipped with no COMMIT at the head");
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        check(!unit_models[u].busy || unit_models[u].scrub || side_read(u),
+              "COMMIT with a table op at a unit");
+      end
+      if (op_taken.size() != 0 && op_taken[0].op.commit) begin
+        op_rec_t r;
+        r = op_taken.pop_front();
+        applied_id[r.id] = 1'b1;
+        if (passing_prev) begin
+          passing_id[r.id] = 1'b1;
+          passed++;
+          passes_seen++;
+        end
+      end
+      epoch++;
+    end
+
     if (done_valid) begin
       check(op_done.size() != 0, "completion with no op");
       if (op_done.size() != 0) begin
@@ -545,18 +577,33 @@ module cla_gen_tb #(
               r.expected.data[87:0]
               ));
         if (r.op.commit) begin
-          check(op_taken.size() != 0 && op_taken[0].id == r.id, "COMMIT completed out of order");
-          if (op_taken.size() != 0) void'(op_taken.pop_front());
-          epoch++;
-          for (int u = 0; u < NUM_UNITS; u++) begin
-            check(!unit_models[u].busy || unit_models[u].scrub, "COMMIT with a host op at a unit");
-          end
+          check(applied_id.exists(r.id), $sformatf("COMMIT %0d completed before GEN flipped", r.id));
         end
+        if (passing_id.exists(r.id)) begin
+          passing_id.delete(r.id);
+          passed--;
+        end
+        applied_id.delete(r.id);
         ops_completed++;
       end
     end
-    check(gen == epoch[0], "GEN differs from the COMMITs completed");
   endtask
+
+  // A counter read at the counter unit runs on the side path
+  function automatic bit side_read(input int unsigned u);
+    return u == CTR_UNIT && unit_models[u].busy && !unit_models[u].scrub &&
+        !(unit_models[u].rec.op.op.write_a || unit_models[u].rec.op.op.write_b);
+  endfunction
+
+  function automatic bit side_busy();
+    return side_read(CTR_UNIT);
+  endfunction
+
+  // Whether the head may go in this cycle, apart from its unit and LIVE[N]
+  function automatic bit head_allowed(input op_rec_t r);
+    if (r.op.op.write_a || r.op.op.write_b) return passed < PASS_MAX;
+    return !passing_cycle;
+  endfunction
 
   // Scrub reports: each return reaches the scrubber once, lowest unit first
   task automatic sample_scrub_reports();
@@ -661,8 +708,8 @@ module cla_gen_tb #(
             int unsigned hu;
             hu = 32'(op_taken[0].op.unit);
             check(
-                host_out || !acc_ready[hu] || (op_taken[0].op.op.write_a ||
-                  op_taken[0].op.op.write_b) && live_n != 0,
+                host_out || !acc_ready[hu] || !head_allowed(op_taken[0]) ||
+                  (op_taken[0].op.op.write_a || op_taken[0].op.op.write_b) && live_n != 0,
                 $sformatf(
                 "scrub to unit %0d went ahead of host op %0d to unit %0d (live_n %0d)",
                 u,
@@ -683,7 +730,7 @@ module cla_gen_tb #(
           unit_hold[u] = 0;
         end else begin
           for (int v = 0; v < NUM_UNITS; v++) begin
-            check(!unit_models[v].busy || unit_models[v].scrub, $sformatf(
+            check(!unit_models[v].busy || unit_models[v].scrub || side_read(v), $sformatf(
                   "op to unit %0d while unit %0d holds one", u, v));
           end
           check(op_taken.size() != 0 && !op_taken[0].op.commit,
@@ -691,6 +738,13 @@ module cla_gen_tb #(
           if (op_taken.size() != 0) begin
             op_rec_t r;
             r = op_taken.pop_front();
+            check(head_allowed(r), $sformatf(
+                  "op %0d dispatched with a counter read out or %0d passed ops held", r.id, passed));
+            if (passing_cycle) begin
+              passing_id[r.id] = 1'b1;
+              passed++;
+              passes_seen++;
+            end
             check(r.op.unit == UNIT_W'(u), $sformatf("op %0d went to unit %0d", r.id, u));
             check(acc_op == r.op.op, $sformatf("op %0d changed on the access bus", r.id));
             if (r.op.op.write_a || r.op.op.write_b) begin
@@ -753,10 +807,12 @@ module cla_gen_tb #(
     // the host side is read after the completions
     sample_completions();
 
-    // What the DUT sees of the host side in this cycle
+    // What the DUT sees of the host side in this cycle. A counter read on
+    // the side path does not hold the main path.
+    passing_cycle = side_busy() || passed != 0;
     host_out = 1'b0;
     for (int u = 0; u < NUM_UNITS; u++) begin
-      if (unit_models[u].busy && !unit_models[u].scrub) host_out = 1'b1;
+      if (unit_models[u].busy && !unit_models[u].scrub && !side_read(u)) host_out = 1'b1;
     end
     // Counter op waiting: in the queue (both entries) or at the counter unit
     ctr_waiting_now = unit_models[CTR_UNIT].busy && !unit_models[CTR_UNIT].scrub;
@@ -765,6 +821,7 @@ module cla_gen_tb #(
     end
     wants_now = '0;
     if (op_taken.size() != 0 && !op_taken[0].op.commit && !host_out &&
+        head_allowed(op_taken[0]) &&
         (!(op_taken[0].op.op.write_a || op_taken[0].op.op.write_b) ||
          live_cycle[~epoch[0]] == 0)) begin
       wants_now[op_taken[0].op.unit] = 1'b1;
@@ -804,6 +861,7 @@ module cla_gen_tb #(
     waiting_prev = waiting_now;
     ctr_waiting_prev2 = ctr_waiting_prev;
     ctr_waiting_prev = ctr_waiting_now;
+    passing_prev = passing_cycle;
   endtask
 
   // A unit model applies its op in the cycle about to start, if it can
@@ -1236,6 +1294,55 @@ module cla_gen_tb #(
     $display("MEASURE gen_forced_pairs %0d", pairs_seen);
   endtask
 
+  // A counter read held at its unit: the COMMIT behind it switches the
+  // generation, and writes of the next change go ahead once the old
+  // generation has drained, up to three ops past the read. A read behind
+  // them waits. Completions still come in ring order, the read's first.
+  task automatic test_ctr_overlap();
+    int unsigned writes_before;
+    int unsigned done_before;
+    int unsigned passes_before;
+    int unsigned waited;
+    int unsigned hold;
+    for (int round = 0; round < 4; round++) begin
+      key_percent   = round < 2 ? 100 : 70;
+      ready_percent = 100;
+      upd_share <= 16'd16;
+      wait_cycles(LATENCY + 20);
+      hold = 4 * LATENCY + 300;
+      unit_hold[CTR_UNIT] = hold;
+      writes_before = writes_applied;
+      done_before = ops_completed;
+      passes_before = passes_seen;
+      add_read(CTR_UNIT, round % WORDS);
+      add_commit();
+      add_write(0, round % WORDS, 1'b1);
+      add_write(NUM_TREES + 1, 1, 1'b0);
+      add_write(1, 2, round % 2 == 1);
+      add_read(0, round % WORDS);
+
+      // Two writes land while the read is held, the third waits
+      waited = 0;
+      while (writes_applied < writes_before + 2 && waited < hold - 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(20);
+      check(unit_models[CTR_UNIT].busy && !unit_models[CTR_UNIT].scrub,
+            "counter read returned before the writes behind it landed");
+      check(gen == ring_gen, "COMMIT behind the counter read did not go");
+      check(writes_applied == writes_before + 2, $sformatf(
+            "%0d writes landed past a held counter read, expected 2", writes_applied - writes_before
+            ));
+      check(ops_completed == done_before, "a completion left ahead of the counter read");
+      check(passes_seen == passes_before + 3, $sformatf(
+            "%0d ops passed the counter read, expected 3", passes_seen - passes_before));
+      wait_ops(hold + 2000, "counter read overlap");
+      check(writes_applied == writes_before + 3, "third write missing");
+    end
+    $display("MEASURE gen_ctr_passes %0d", passes_seen);
+  endtask
+
   // Keys in 119 of 120 cycles leave gaps of one parity only, so counter
   // scrubs of the other copy need the parity hold
   task automatic test_parity_hold();
@@ -1371,6 +1478,7 @@ module cla_gen_tb #(
       "gen_ctr_share": test_ctr_share();
       "gen_parity_hold": test_parity_hold();
       "gen_scrub_reset": test_scrub_reset();
+      "gen_ctr_overlap": test_ctr_overlap();
       default: begin
         if (name.substr(0, 9) == "gen_random") test_random(25);
         else $fatal(1, "unknown test %s", name);

@@ -412,6 +412,16 @@ module cla_upd_tb #(
   int unsigned counter_reads;
   ecc_event_t events_seen[$];
 
+  // Side path of cla_gen: a counter read is held there for ctr_hold cycles
+  // while writes and COMMITs behind it are applied, and their completions
+  // wait until the read's has gone
+  bit ctr_side;
+  int unsigned ctr_hold;
+  bit side_busy;
+  host_op_t side_op;
+  longint unsigned side_due;
+  acc_ret_t held_q[$];
+
   function automatic string word_key(input int unsigned unit, input table_e table_sel,
                                      input int unsigned stage, input int unsigned index,
                                      input bit gen);
@@ -494,6 +504,33 @@ module cla_upd_tb #(
     end
   endfunction
 
+  // One op at its table: a COMMIT switches C, a read returns the table's word
+  task automatic model_apply(input host_op_t head, output acc_ret_t ret);
+    ret = '0;
+    if (head.commit) begin
+      gen_c <= !gen_c;
+      commits_done++;
+    end else if (head.op.read) begin
+      ret.data = model_read(head);
+      if (read_flags_q.size() != 0) begin
+        read_flags_t flags;
+        flags = read_flags_q.pop_front();
+        ret.uncorrectable = flags.uncorrectable;
+        ret.corrected = flags.corrected;
+        ret.syndrome = flags.syndrome;
+      end
+      if (head.op.table_sel == TBL_COUNTER && head.op.stage == CTR_BOTH) begin
+        counter_reads++;
+        if (head.op.clear) begin
+          counter_copy[head.op.index*2]   = '0;
+          counter_copy[head.op.index*2+1] = '0;
+        end
+      end
+    end else begin
+      model_write(head);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       op_ready   <= 1'b0;
@@ -502,7 +539,10 @@ module cla_upd_tb #(
       gen_c      <= 1'b0;
       op_q.delete();
       op_due_q.delete();
+      side_busy = 1'b0;
+      held_q.delete();
     end else begin
+      bit emitted;
       if (op_valid && op_ready) begin
         op_q.push_back(op);
         op_due_q.push_back(cycle + gen_latency);
@@ -510,36 +550,43 @@ module cla_upd_tb #(
       end
       op_ready   <= ($urandom % 100) < op_ready_percent;
       done_valid <= 1'b0;
-      if (op_q.size() != 0 && op_due_q[0] <= cycle) begin
+
+      // The side read's completion first, then the held ones, one a cycle
+      emitted = 1'b0;
+      if (side_busy && side_due <= cycle) begin
+        acc_ret_t ret;
+        model_apply(side_op, ret);
+        side_busy = 1'b0;
+        emitted = 1'b1;
+        done_valid <= 1'b1;
+        done <= ret;
+      end else if (!side_busy && held_q.size() != 0) begin
+        emitted = 1'b1;
+        done_valid <= 1'b1;
+        done <= held_q.pop_front();
+      end
+
+      // A read waits while anything passes the side read
+      if (op_q.size() != 0 && op_due_q[0] <= cycle &&
+          !((side_busy || held_q.size() != 0) && op_q[0].op.read)) begin
         host_op_t head;
         acc_ret_t ret;
         head = op_q.pop_front();
         void'(op_due_q.pop_front());
-        ret = '0;
-        if (head.commit) begin
-          gen_c <= !gen_c;
-          commits_done++;
-        end else if (head.op.read) begin
-          ret.data = model_read(head);
-          if (read_flags_q.size() != 0) begin
-            read_flags_t flags;
-            flags = read_flags_q.pop_front();
-            ret.uncorrectable = flags.uncorrectable;
-            ret.corrected = flags.corrected;
-            ret.syndrome = flags.syndrome;
-          end
-          if (head.op.table_sel == TBL_COUNTER && head.op.stage == CTR_BOTH) begin
-            counter_reads++;
-            if (head.op.clear) begin
-              counter_copy[head.op.index*2]   = '0;
-              counter_copy[head.op.index*2+1] = '0;
-            end
-          end
+        if (ctr_side && head.op.read && head.op.table_sel == TBL_COUNTER &&
+            head.op.stage == CTR_BOTH) begin
+          side_busy = 1'b1;
+          side_op   = head;
+          side_due  = cycle + ctr_hold;
         end else begin
-          model_write(head);
+          model_apply(head, ret);
+          if (emitted || side_busy || held_q.size() != 0) begin
+            held_q.push_back(ret);
+          end else begin
+            done_valid <= 1'b1;
+            done       <= ret;
+          end
         end
-        done_valid <= 1'b1;
-        done       <= ret;
       end
     end
   end
@@ -1228,6 +1275,7 @@ module cla_upd_tb #(
 
   task automatic test_opcodes();
     desc_t d;
+    desc_t leaf_edges[$];
     logic [31:0] data;
     longint unsigned rdbk;
     string key;
@@ -1305,6 +1353,35 @@ module cla_upd_tb #(
     check(data[1], "INT_STATUS.CPL not set");
     expect_reg(12'h030, host_prod, "CMD_CONS after the reads");
     expect_reg(12'h06C, 32'h0, "log must stay empty");
+
+    // Leaf index 8192, one past the last leaf, is refused for a write and a read
+    leaf_edges.push_back(make_desc(OP_LEAF_WR, tree_last, 0, 8192, 0, 1, 0));
+    leaf_edges.push_back(make_read(TBL_LEAF, 0, 0, 8192, 0, rdbk));
+    foreach (leaf_edges[i]) begin
+      string what;
+      int unsigned index;
+      what = $sformatf("leaf edge %0d", i);
+      check(ref_status(leaf_edges[i].hdr, model_gen) == ST_RANGE, {what, ": not a range error"});
+
+      // A good write ahead and one behind that must wait for the restart
+      post(make_desc(OP_LEAF_WR, tree_last, 0, 8191, 0, 1, 0));
+      index = host_prod;
+      post(leaf_edges[i]);
+      put_desc(host_prod, make_desc(OP_LEAF_WR, tree_last, 0, 8190, 0, 1, 0));
+      host_prod = (host_prod + 1) % host_cmd_size;
+      doorbell();
+      expect_halt(LOG_DESC_RANGE, index, what);
+      settle(what);
+      check_log(LOG_DESC_RANGE, index, what);
+
+      host_prod = (index + 1) % host_cmd_size;
+      csr_write(12'h030, host_prod);
+      post(make_desc(OP_LEAF_WR, tree_last, 0, 8190, 0, 1, 0));
+      resume_ring();
+      doorbell();
+      settle({what, ", after resume"});
+      expect_reg(12'h014, 32'h0000_0001, {what, ": running again"});
+    end
   endtask
 
   task automatic test_errors();
@@ -1395,6 +1472,45 @@ module cla_upd_tb #(
     expect_halt(LOG_DESC_LIVE_GEN, index, "write to C right behind a COMMIT");
     settle("write to C right behind a COMMIT");
     gen_latency = 3;
+    drain_log();
+    csr_write(12'h030, host_prod);
+    resume_ring();
+
+    // A fetch error with nothing else in flight leaves nothing held, so no
+    // STATUS read may show HALTED together with BUSY. The memory answers at
+    // a fixed pace and the first poll moves by one cycle per round, so that
+    // some read lands on the cycle in which the halt is taken.
+    ready_percent = 100;
+    for (int phase = 0; phase < 12; phase++) begin
+      logic [31:0] status;
+      int unsigned polls;
+      string what;
+      what  = $sformatf("fetch error at phase %0d", phase);
+      index = host_prod;
+      put_desc(index, make_desc(OP_ACT_WR, 0, 0, 100 + phase, 0, 1, 0));
+      read_err_beat[desc_addr(index)] = 3;
+      read_err_resp[desc_addr(index)] = SLVERR;
+      host_prod = (index + 1) % host_cmd_size;
+      doorbell();
+      wait_cycles(phase);
+      polls = 0;
+      do begin
+        csr_read(12'h014, status);
+        polls++;
+      end while (!status[1] && polls < 100);
+      check(status[1] && status[15:8] == LOG_FETCH_AXI, {what, ": no FETCH_AXI halt"});
+      check(!status[2], $sformatf("%s: STATUS 0x%08h shows BUSY with HALTED", what, status));
+      expect_reg(12'h030, index, {what, ": CMD_CONS"});
+      csr_write(12'h018, 32'h1);
+      check_log(LOG_FETCH_AXI, index, what);
+
+      // The retry fetches the descriptor again and runs it
+      host_prod = index;
+      post(make_desc(OP_ACT_WR, 0, 0, 100 + phase, 0, 1, 0));
+      resume_ring();
+      settle({what, ", after resume"});
+    end
+    ready_percent = 80;
   endtask
 
   task automatic test_fetch_err();
@@ -1761,6 +1877,79 @@ module cla_upd_tb #(
     check(counter_reads == 2, "second counter read");
   endtask
 
+  // A counter read held on the side path while the COMMIT and writes behind
+  // it run: the generation check follows the COMMIT at once, completions
+  // keep ring order, and a failed completion write of the read keeps every
+  // later completion too, so neither the clear nor the COMMIT runs again
+  task automatic test_ctr_pass();
+    int unsigned k;
+    logic [31:0] data;
+    cpl_t kept;
+    clear_done = 1'b1;
+    ring_setup(32, 32, 0);
+    post(make_desc(OP_NOP, 0, 0, 0, 0, 0, 0));
+    doorbell();
+    settle("pass start");
+    ctr_side = 1'b1;
+    ctr_hold = 400;
+
+    // The write tagged N after the COMMIT is legal only once the engine
+    // counts that COMMIT, whose completion is still held
+    set_counter(12, '{bytes: 48'd6400, packets: 40'd100}, '{bytes: 48'd640, packets: 40'd10});
+    k = host_prod;
+    post(make_counter_read(12, 0));
+    post(make_desc(OP_COMMIT, 0, 0, 0, 0, 0, 0));
+    post(make_desc(OP_NODE_WR, tree_last, 1, 3, !model_gen, 0, 1));
+    post(make_desc(OP_ACT_WR, 0, 0, 9, 0, 1, 0));
+    doorbell();
+    wait_cycles(200);
+    check(side_busy, "pass: counter read not held");
+    check(commits_done == 1, "pass: COMMIT behind the counter read did not run");
+    expect_reg(12'h040, cpl_index(cpl_checked), "pass: completion written ahead of the counter read");
+    settle("pass: counter read, COMMIT and writes");
+    check(counter_reads == 1, "pass: counter read count");
+
+    // A write tagged with the generation the COMMIT made current is refused
+    k = host_prod;
+    post(make_counter_read(12, 0));
+    post(make_desc(OP_COMMIT, 0, 0, 0, 0, 0, 0));
+    post(make_desc(OP_RULE_WR, tree_mid, 0, 4, model_gen, 0, 1));
+    doorbell();
+    expect_halt(LOG_DESC_LIVE_GEN, k + 2, "pass: write tagged C behind a held counter read");
+    settle("pass: write tagged C");
+    check(commits_done == 2, "pass: second COMMIT");
+    drain_log();
+    csr_write(12'h030, host_prod);
+    resume_ring();
+
+    // SLVERR on the read-and-clear's completion, with a COMMIT and a write
+    // already run behind it
+    set_counter(12, '{bytes: 48'd128, packets: 40'd2}, '{bytes: 48'd64, packets: 40'd1});
+    k = host_prod;
+    post(make_counter_read(12, 1));
+    kept = expected_cpls[expected_cpls.size()-1];
+    post(make_desc(OP_COMMIT, 0, 0, 0, 0, 0, 0));
+    post(make_desc(OP_NODE_WR, 0, 2, 1, !model_gen, 0, 1));
+    write_latency = 40;
+    write_err_resp[cpl_addr(cpl_index(cpl_checked))] = SLVERR;
+    doorbell();
+    expect_halt(LOG_CPL_AXI, k + 3, "pass: failed completion of the counter read");
+    check(counter_reads == 3 && commits_done == 3, "pass: ops behind the read did not run once");
+    check(counter_value(12, 0) == '0 && counter_value(12, 1) == '0, "pass: counter not cleared");
+    for (int i = 0; i < 4; i++) begin
+      csr_read(12'(12'h0A0 + 4 * i), data);
+      check(data == kept[32*i+:32], $sformatf("pass: SAVED_CPL%0d", i));
+    end
+    check_log(LOG_CPL_AXI, k, "pass: completion error log");
+    write_latency = 4;
+    resume_ring();
+    settle("pass: after resume");
+    check(counter_reads == 3, "pass: counter read repeated after RESUME");
+    check(commits_done == 3, "pass: COMMIT repeated after RESUME");
+    check(write_count[cpl_addr(k)] == 1, "pass: kept completion not written once");
+    ctr_side = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1790,6 +1979,8 @@ module cla_upd_tb #(
     read_latency  = 5;
     write_latency = 4;
     gen_latency   = 3;
+    ctr_side      = 1'b0;
+    ctr_hold      = 0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1804,7 +1995,8 @@ module cla_upd_tb #(
       "wrap",
       "inject",
       "read_ecc",
-      "ctr_kept"
+      "ctr_kept",
+      "ctr_pass"
   };
 
   initial begin
@@ -1852,6 +2044,7 @@ module cla_upd_tb #(
         "inject":    test_inject();
         "read_ecc":  test_read_ecc();
         "ctr_kept":  test_ctr_kept();
+        "ctr_pass":  test_ctr_pass();
         default:     check(0, {"unknown test ", run_list[i]});
       endcase
       $display("[%0d] %s %s", cycle, errors == errors_before ? "done" : "FAILED", run_list[i]);
