@@ -24,10 +24,15 @@ as in the RTL.
   the shared word it points at in slot 1.
 * A unit holds one operation and applies it only in a cycle without a lookup
   in its slot. It returns in the next cycle and is free again one cycle later.
-* ``cla_gen`` has an operation queue of two entries and sends one operation
-  at a time. A write waits for ``LIVE[N] = 0``, and a ``COMMIT`` waits until
-  nothing is outstanding. While an operation waits, one key slot in every two
-  cycles is forced.
+* ``cla_gen`` has an operation queue (one entry in the model, two in the
+  RTL) and sends one table operation at a time. A write waits for
+  ``LIVE[N] = 0``, and a ``COMMIT`` waits until no table operation is
+  outstanding. A counter read goes to a third unit on a side path, which
+  holds no word and applies in a cycle without a lookup in slot 1. Writes
+  and ``COMMIT``\ s may pass it, two at most in the model (three in the
+  RTL), and their completions are held until the read has completed. A
+  table read waits while anything passes. While an operation waits, one key
+  slot in every two cycles is forced.
 * The host sends four kinds of operation: a write of ``ROOT[N]``, a write of
   a shared word, a read of a shared word and ``COMMIT``. It follows the
   software rule of the interface: a shared word is written only if the
@@ -49,12 +54,15 @@ Write interlock                   Assertion when a unit applies a write:
                                   ``LIVE[N] = 0``. A per-generation write must
                                   be tagged ``N``.
 ``COMMIT`` after earlier ops      Every operation carries its ring position.
-                                  Units must apply in ring order, and a
-                                  ``COMMIT`` must be the next operation both to
-                                  apply and to complete.
-Completions in order              Each return is checked against the next
-                                  expected ring position. Reads must return the
-                                  value of the ring-order shadow.
+                                  Units must apply in ring order, a counter read
+                                  counting as applied when it is sent to the
+                                  side path, and a ``COMMIT`` must be the next
+                                  operation to apply.
+Completions in order              Each completion, direct, of the counter read
+                                  or held, is checked against the next expected
+                                  ring position, and at most one leaves per
+                                  cycle. Reads must return the value of the
+                                  ring-order shadow.
 Results in order, one per key     Each result must carry the next key number.
                                   An invariant counts every key in flight
                                   against the credits, and another matches
@@ -71,9 +79,13 @@ No deadlock                       Liveness (from every reachable state, a state
 Size and run time
 -----------------
 
-The model as committed explores 240,704 states (2.4 million rules fired) in
-56 to 70 seconds with rumur v2025.02.02 and ``cc -O2 -mcx16`` on a busy
-eight-core machine, and finds no error. The variant with a key offered in
+The model as committed explores 68,352 states with rumur v2025.02.02 and
+``cc -O2 -mcx16`` and finds no error. With the counter read's side path and
+a queue of two entries it ran past five minutes (over 600,000 states), so
+the model has one queue entry. The engine can then hand over a new operation
+only in a cycle that starts with an empty queue, so an operation never waits
+in the queue behind another. The figures of the variants below were taken
+before the side path was added, except for ``BUG_PASS_READ``. The variant with a key offered in
 every cycle and a consumer that is always ready (``KEYS_EVERY_CYCLE`` and
 ``CONSUMER_ALWAYS_READY`` set, four FIFO entries so that the pipeline can run
 at full rate, key numbers modulo 5) explores 53,129 states in 8 seconds, also
@@ -157,6 +169,11 @@ Variant                Trace found (states)                  Directed case      
 ``BUG_TAG_C``          Write of ``ROOT[C]`` applied          none                    The command engine refuses such a write.
                        while ``C`` keys are live (128)                               ``cla_gen`` asserts ``gen = N`` on every
                                                                                      dispatched per-generation write.
+``BUG_PASS_READ``      Counter read sent to the side path,   ``gen_ctr_overlap``     A counter read held for 4 x ``LATENCY``
+                       then a read of a shared word          (its last part)         + 300 cycles. A ``COMMIT`` and two writes
+                       passes it (432)                                               go ahead of it; a third write and a read
+                                                                                     behind them wait, and no completion
+                                                                                     leaves ahead of the counter read's.
 ``BUG_NO_SHARE``       Keys in every cycle, consumer         ``gen_share``           Keys in every cycle, consumer ready,
 (full-rate variant)    ready, one write: the write never                             ``UPD_SHARE = 16``: writes, ``COMMIT`` and
                        applies (stuttering deadlock,                                 a read all complete. With
