@@ -145,7 +145,8 @@ Counterexamples
 Each fault below was run as a variant of the model. Each trace became a
 directed case of the unit testbench (``dv/unit/gen``), and each case was seen
 to fail on the matching one-line fault in a copy of ``cla_gen`` with the RTL
-assertions compiled out.
+assertions compiled out, except ``BUG_PASS_READ``, whose case has not been
+run against such a fault.
 
 =====================  ====================================  ======================  ==========================================
 Variant                Trace found (states)                  Directed case           Stimulus and expected result
