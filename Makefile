@@ -2,16 +2,24 @@
 # which tool runs each step.
 
 # Build parameters
-PROFILE       ?= ipv4
-NUM_TREES     ?= 4
-NODE_STAGES   ?= 12
-BUCKET_STAGES ?= 8
-OVF_ENTRIES   ?= 256
+DEFAULT_PROFILE       := ipv4
+DEFAULT_NUM_TREES     := 4
+DEFAULT_NODE_STAGES   := 12
+DEFAULT_BUCKET_STAGES := 8
+DEFAULT_OVF_ENTRIES   := 256
+PROFILE       ?= $(DEFAULT_PROFILE)
+NUM_TREES     ?= $(DEFAULT_NUM_TREES)
+NODE_STAGES   ?= $(DEFAULT_NODE_STAGES)
+BUCKET_STAGES ?= $(DEFAULT_BUCKET_STAGES)
+OVF_ENTRIES   ?= $(DEFAULT_OVF_ENTRIES)
 
 TOP        := cla_top
 BUILD_NAME := $(PROFILE)-t$(NUM_TREES)-n$(NODE_STAGES)-b$(BUCKET_STAGES)-o$(OVF_ENTRIES)
 TOP_PARAMS := NUM_TREES=$(NUM_TREES) NODE_STAGES=$(NODE_STAGES) \
 	BUCKET_STAGES=$(BUCKET_STAGES) OVF_ENTRIES=$(OVF_ENTRIES)
+DEFAULT_BUILD_NAME := $(DEFAULT_PROFILE)-t$(DEFAULT_NUM_TREES)-n$(DEFAULT_NODE_STAGES)-b$(DEFAULT_BUCKET_STAGES)-o$(DEFAULT_OVF_ENTRIES)
+DEFAULT_PARAMS := NUM_TREES=$(DEFAULT_NUM_TREES) NODE_STAGES=$(DEFAULT_NODE_STAGES) \
+	BUCKET_STAGES=$(DEFAULT_BUCKET_STAGES) OVF_ENTRIES=$(DEFAULT_OVF_ENTRIES)
 
 # Sources
 RTL_F   := rtl/cla_$(PROFILE).f
@@ -21,14 +29,21 @@ MACRO_MODULES = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z0
 	$(MACRO_FILES) 2>/dev/null)
 
 # Shipped builds as PROFILE:NUM_TREES:NODE_STAGES:BUCKET_STAGES:OVF_ENTRIES
-LINT_BUILDS := ipv4:4:12:8:256 ipv4:1:20:16:256 ipv6:8:12:8:256 min:4:12:8:256
+LINT_BUILDS := ipv6:8:12:8:256 ipv4:4:12:8:256 ipv4:1:20:16:256 min:4:12:8:256
 
 # Tests
 TEST_LIST      := dv/tests/tests.txt
 KNOWN_FAILURES := dv/tests/known_failures.txt
-# TESTS (name patterns) runs part of the list, SKIP leaves tests out
+# TESTS (name patterns) runs part of the list, SKIP leaves tests out.
+# SKIP_REPEATS=1 leaves out the unit tests that would run exactly as on the
+# default build, for a run that also covers the default build.
+# BUILD_PLUSARGS gives plusargs to single tests, as <test>:+<arg> words.
 TESTS          ?=
 SKIP           ?=
+SKIP_REPEATS   ?=
+BUILD_PLUSARGS ?=
+# Test times of one run, used only to start the longest tests first
+DURATIONS      := dv/tests/durations.txt
 TEST_TIMEOUT   ?= 900
 BUILD_TIMEOUT  ?= 1800
 MODEL_TIMEOUT  ?= 300
@@ -70,15 +85,16 @@ all: lint test elab
 
 # Lint
 
-# The builds run side by side and report in order
+# The builds run LINT_JOBS at a time in list order, which starts the slowest.
+# Verilator needs about 5.5 GB on the ipv6 build and 2.3 GB on the others.
+LINT_JOBS ?= $(JOBS)
+
 lint:
-	@mkdir -p build/lint; \
-	for b in $(LINT_BUILDS); do \
-	  set -- $$(echo $$b | tr : ' '); \
-	  $(MAKE) --no-print-directory lint-build PROFILE=$$1 NUM_TREES=$$2 NODE_STAGES=$$3 \
-	    BUCKET_STAGES=$$4 OVF_ENTRIES=$$5 > build/lint/$$b.out 2>&1 & \
-	done; \
-	wait; \
+	@mkdir -p build/lint && rm -f build/lint/*.out; \
+	for b in $(LINT_BUILDS); do echo $$b; done | \
+	  xargs -P $(LINT_JOBS) -I @ sh -c 'set -- $$(echo @ | tr : " "); \
+	    $(MAKE) --no-print-directory lint-build PROFILE=$$1 NUM_TREES=$$2 NODE_STAGES=$$3 \
+	      BUCKET_STAGES=$$4 OVF_ENTRIES=$$5 > build/lint/@.out 2>&1'; \
 	status=0; \
 	for b in $(LINT_BUILDS); do \
 	  grep -v '^make' build/lint/$$b.out; \
@@ -138,7 +154,12 @@ test: venv cases
 	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
 	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
-	  $(if $(TESTS),--only "$(TESTS)") $(if $(SKIP),--skip "$(SKIP)")
+	  --durations $(DURATIONS) \
+	  $(if $(TESTS),--only "$(TESTS)") $(if $(SKIP),--skip "$(SKIP)") \
+	  $(if $(BUILD_PLUSARGS),--build-plusarg "$(BUILD_PLUSARGS)") \
+	  $(if $(SKIP_REPEATS),--default-build $(DEFAULT_BUILD_NAME) \
+	    --default-rtl rtl/cla_$(DEFAULT_PROFILE).f --default-rtl $(MACRO_F) \
+	    $(addprefix --default-param ,$(DEFAULT_PARAMS)))
 
 # Synthesis lint: any finding fails
 
@@ -185,20 +206,27 @@ model:
 clean:
 	rm -rf build/lint build/test build/cases build/elab build/model build/synth $(VENV)
 
-# Line and branch coverage of rtl/ in Verilator, over the top-level tests of
-# this build and the tests of the unit testbenches in COVERAGE_UNITS. Excluded
-# files and their reasons are in the exclusions list.
+# Line and branch coverage of rtl/ in Verilator, over the top-level tests in
+# COVERAGE_TOP and the tests of the unit testbenches in COVERAGE_UNITS.
+# Excluded files and their reasons are in the exclusions list. The build
+# parameters choose the top-level build. We measure on NUM_TREES=1
+# OVF_ENTRIES=32, whose model is a third of the default build's C++ and runs
+# the same RTL lines (see doc/testbench.rst). The target is not in CI.
 
 VERILATOR_COVERAGE     ?= verilator_coverage
 COVERAGE_MIN           ?= 90
-COVERAGE_UNITS         ?= key res common bkt ovf ctr tree gen ecc
+COVERAGE_UNITS         ?= key res common bkt ovf ctr tree gen ecc upd regs
+# Top-level tests for what the unit testbenches cannot reach: the top level,
+# the profiles and the error registers behind the engine. Instrumented runs
+# are 13 to 20 times slower than in the simulator, so the whole list
+# (COVERAGE_TOP=all) is a long run.
+COVERAGE_TOP           ?= four_rule key_profiles host_errors
 COVERAGE_BUILD_TIMEOUT ?= 3600
-# Instrumented runs are about 13 times slower than in the simulator
 COVERAGE_TEST_TIMEOUT  ?= 3600
 COVERAGE_DIR           := build/coverage/$(BUILD_NAME)
-COVERAGE_TESTS          = $(shell awk -v units=" $(COVERAGE_UNITS) " \
-	'!/^[[:space:]]*\#/ && ($$2 == "top" || index(units, " " substr($$2, 6) " ") && $$2 ~ /^unit:/) \
-	{print $$1}' $(TEST_LIST))
+COVERAGE_TESTS          = $(shell awk -v units=" $(COVERAGE_UNITS) " -v top=" $(COVERAGE_TOP) " \
+	'!/^[[:space:]]*\#/ && ($$2 == "top" && (top == " all " || index(top, " " $$1 " ")) || \
+	$$2 ~ /^unit:/ && index(units, " " substr($$2, 6) " ")) {print $$1}' $(TEST_LIST))
 
 .PHONY: coverage
 

@@ -91,6 +91,8 @@ sets of the changed module, separated by semicolons::
 
   equiv:OVF_ENTRIES=4;OVF_ENTRIES=16
 
+The rows of the table name one set, ``OVF_ENTRIES=4``.
+
 For every parameter set, the runner synthesizes the module of the changed
 file from the mutant copy, writes a reference of the same module from the
 unchanged RTL, and has the equivalence checker prove the two equal as
@@ -104,10 +106,13 @@ against the two waivers.
 The proofs run at the sizes given in the row, because the module at its
 default size takes too long. m026 was tried at ``OVF_ENTRIES = 256``, where
 the checker gave no answer within its 900-second budget (the machine was
-heavily loaded), so we prove at 4 and 16 entries. Both changed lines sit
-inside a loop over the entries and change the same bits in every entry, so
-the number of entries does not change the argument. The sizes in the row are
-what is proved, and nothing larger is claimed.
+heavily loaded). Both changed lines sit inside a loop over the entries and
+change the same bits in every entry, so the number of entries does not
+change the argument. The rows prove at 4 entries, which takes under a
+minute, because ``make mutants`` runs in CI. A run of the same proofs at 16
+entries (5 to 12 minutes each) also ended equivalent; the table's rows
+listed both sizes then and were cut to 4 entries for CI. Nothing larger
+than 16 entries is claimed.
 
 Running
 -------
@@ -205,9 +210,9 @@ m022     common        ``common_ecc``           Killed
 m023     ctr           ``ctr_ecc``              Killed
 m024     ctr           ``ctr_random``           Killed
 m025     ctr           ``ctr_ecc``              Killed
-m026     ovf           equivalence proof        Equivalent at 4 and 16 entries
+m026     ovf           equivalence proof        Equivalent at 4 entries (and 16, once)
 m027     ovf           ``ovf_random``           Killed
-m028     ovf           equivalence proof        Equivalent at 4 and 16 entries
+m028     ovf           equivalence proof        Equivalent at 4 entries (and 16, once)
 m029     ecc           ``ecc_walk``             Killed
 m030     ecc           ``ecc_walk``             Killed
 =======  ============  =======================  ==========================================

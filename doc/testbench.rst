@@ -440,3 +440,55 @@ the last line counts the top-level data only. Every test passed but
 passes in Verilator too. The tests check their own cover
 points (see :doc:`test_plan`), so each passing test also hit those. The
 other top-level tests have not been run in Verilator with coverage.
+
+Builds in CI
+------------
+
+``.ci/run`` runs the whole list on the default build and a reduced list on
+each other build. The two other shipped builds run the short list, the
+tests whose outcome depends on depth, tree count or key layout, and the unit
+tests that take their parameters. The corner builds run the short list and
+those unit tests. The other builds run ``throughput_200k`` with 20,000 keys
+(``+KEYS=20000``) where the default build runs 200,000, because the
+pipeline reaches its steady state within a few hundred keys.
+
+A unit test whose testbench top takes none of the parameters that differ from
+the default build, on the same key layout, would repeat the default run with
+the same sources, parameters and seed, and so would a Python test, which takes
+no build parameter. ``make test SKIP_REPEATS=1`` reports such a test as
+``SKIP`` with that reason instead of running it again.
+
+=====================================  ==========================================
+Build                                  List
+=====================================  ==========================================
+ipv4, 4 trees, 12 levels, 8 stages     Whole list
+ipv4, 1 tree, 20 levels, 16 stages     Short list, the shipped-build list below
+                                       and unit tests
+ipv6, 8 trees, 12 levels, 8 stages     Short list, the shipped-build list below
+                                       and unit tests
+min, 1 tree, 4 levels, 2 stages,       Short list but ``ovf_directed`` (its tree
+no overflow bank                       rules need four bucket stages), and unit
+                                       tests
+ipv4, 8 trees, 512 overflow entries    Short list and unit tests
+ipv6, 8 trees, 20 levels, 16 stages    Short list and unit tests
+=====================================  ==========================================
+
+The short list is ``four_rule``, ``random_lookup``, ``builder_update``,
+``latency``, ``host_write_rate``, ``ovf_directed``, ``ovf_range`` and
+``ovf_epochs``. The shipped-build list adds the write rate with counter
+reads (``host_write_rate_seed30`` and ``_seed31``), ``throughput_200k``,
+the counter pipeline under traffic (``ctr_read_clear_traffic``,
+``ctr_repeat_hits``), the result FIFO and credits
+(``finding2_commit_backpressure``, ``finding7_fifo``), an ECC lookup
+(``ecc_lookup_single``) and the larger builder tables
+(``random_lookup_seed41``, ``builder_update_seed43``). The rest of the list
+runs on the default build only: the scrub passes take about two million
+cycles on every build, the ring protocol sits in the command engine alone
+and the key profiles in ``cla_key`` alone, and the other tests check
+behaviour that the build parameters do not change. ``.ci/run`` aims at half
+an hour on eight cores, so the reduced lists are the price of also running
+the mutants there.
+
+``make test`` starts the longest tests first, in the order of the times in
+``dv/tests/durations.txt``. A test missing there counts as long. Every run
+writes the times it took to ``durations.txt`` in its test folder.

@@ -106,16 +106,20 @@ def run_driver(args, sim_tests, results):
             results[test["name"]] = ("fail", reason)
             continue
         params = args.param if test["kind"] == "top" else unit_params(test, args.param)
+        build_args = args.build_plusargs.get(test["name"], [])
         manifest.append({
             "name": test["name"],
             "top": test["top"],
             "file_lists": lists,
             "params": params,
             "seed": test["seed"],
-            "plusargs": [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["args"]
-            + (args.top_plusarg if test["kind"] == "top" else []),
+            # A plusarg of this build goes ahead of the list's, because the
+            # first match wins
+            "plusargs": [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + build_args
+            + test["args"] + (args.top_plusarg if test["kind"] == "top" else []),
             "log": str(out / "logs" / f"{test['name']}.log"),
             "result": str(out / "logs" / f"{test['name']}.result"),
+            "seconds": str(out / "logs" / f"{test['name']}.seconds"),
         })
     if not manifest:
         return
@@ -156,20 +160,68 @@ def unit_params(test, params):
         text = source.read_text(encoding="utf-8")
     except OSError:
         return []
-    start = re.search(r"\bmodule\s+{}\b".format(re.escape(test["top"])), text)
+    start = re.search(r"\bmodule\s+{}\b\s*(;)?".format(re.escape(test["top"])), text)
     if not start:
         return []
-    header = text[start.start():].split(");", 1)[0]
+    # A top without a header list takes the parameters of its body
+    rest = text[start.start():]
+    header = rest.split("endmodule", 1)[0] if start.group(1) else rest.split(");", 1)[0]
     return [p for p in params if re.search(PARAM_DECL_RE.format(re.escape(p.split("=")[0])), header)]
 
 
+def same_as_default(args, test):
+    """True when a unit or Python test would repeat its run on the default build."""
+    if not args.default_build or args.default_build == args.build:
+        return False
+    if test["name"] in args.build_plusargs:
+        return False
+    # A script takes no build parameter
+    if test["kind"] == "py":
+        return True
+    return (test["kind"].startswith("unit:") and args.rtl == args.default_rtl
+            and unit_params(test, args.param) == unit_params(test, args.default_param))
+
+
+def read_durations(path):
+    durations = {}
+    if path and os.path.exists(path):
+        for _, line in read_lines(path):
+            words = line.split()
+            if len(words) == 2 and words[1].isdigit():
+                durations[words[0]] = int(words[1])
+    return durations
+
+
+def longest_first(tests, durations):
+    """Start the longest tests first so that the batch does not end on one of them.
+    A test with no recorded time counts as long."""
+    return sorted(tests, key=lambda t: -durations.get(t["name"], 10 ** 6))
+
+
+def parse_build_plusargs(words):
+    plusargs = {}
+    errors = []
+    for word in words:
+        for item in word.split():
+            name, _, plusarg = item.partition(":")
+            if not plusarg.startswith("+"):
+                errors.append(("--build-plusarg", f"expected <test>:+<arg>, got {item!r}"))
+                continue
+            plusargs.setdefault(name, []).append(plusarg)
+    return plusargs, errors
+
+
+def matches(test, pattern):
+    """A pattern with a colon matches the kind (unit:*), any other the name."""
+    return fnmatch.fnmatchcase(test["kind"] if ":" in pattern else test["name"], pattern)
+
+
 def select_tests(tests, patterns):
-    """Keep the tests whose names match one of the patterns, in list order."""
+    """Keep the tests that match one of the patterns, in list order."""
     if not patterns:
         return tests, []
-    kept = [t for t in tests if any(fnmatch.fnmatchcase(t["name"], p) for p in patterns)]
-    unmatched = [p for p in patterns
-                 if not any(fnmatch.fnmatchcase(t["name"], p) for t in tests)]
+    kept = [t for t in tests if any(matches(t, p) for p in patterns)]
+    unmatched = [p for p in patterns if not any(matches(t, p) for t in tests)]
     return kept, unmatched
 
 
@@ -239,7 +291,16 @@ def main():
                         help="run only the tests whose names match these patterns")
     parser.add_argument("--skip", action="append", default=[],
                         help="leave out the tests whose names match these patterns")
+    parser.add_argument("--build-plusarg", action="append", default=[],
+                        help="<test>:+<arg> given to that test on this build only")
+    parser.add_argument("--default-build",
+                        help="skip the tests whose run here equals theirs on this build")
+    parser.add_argument("--default-rtl", action="append", default=[])
+    parser.add_argument("--default-param", action="append", default=[])
+    parser.add_argument("--durations",
+                        help="test times of an earlier run, to start the longest first")
     args = parser.parse_args()
+    args.build_plusargs, plusarg_errors = parse_build_plusargs(args.build_plusarg)
 
     out = Path(args.out)
     (out / "logs").mkdir(parents=True, exist_ok=True)
@@ -251,21 +312,30 @@ def main():
         print("0 passed, 1 failed")
         return 1
     tests, errors = parse_tests(args.list)
+    listed = {t["name"] for t in tests}
     tests, unmatched = select_tests(tests, [p for word in args.only for p in word.split()])
     errors += [(args.list, f"no test matches {pattern!r}") for pattern in unmatched]
     skip_patterns = [p for word in args.skip for p in word.split()]
-    skipped = [t["name"] for t in tests
-               if any(fnmatch.fnmatchcase(t["name"], p) for p in skip_patterns)]
+    skipped = [t["name"] for t in tests if any(matches(t, p) for p in skip_patterns)]
     tests = [t for t in tests if t["name"] not in skipped]
     for name in skipped:
         print(f"SKIP  {name}  (left out of this build's run by --skip)")
+    repeats = [t["name"] for t in tests if same_as_default(args, t)]
+    tests = [t for t in tests if t["name"] not in repeats]
+    for name in repeats:
+        print(f"SKIP  {name}  (same sources, parameters and seed as on {args.default_build})")
+    skipped += repeats
+    errors += plusarg_errors
+    errors += [("--build-plusarg", f"no test {name} in {args.list}")
+               for name in args.build_plusargs if name not in listed]
     known, known_errors = parse_known(args.known, args.build, args.sim)
     errors += known_errors
     print(f"Running {len(tests)} tests on {args.build} with {args.sim}", flush=True)
     start = time.monotonic()
 
     results = {}
-    run_driver(args, [t for t in tests if t["kind"] != "py"], results)
+    durations = read_durations(args.durations)
+    run_driver(args, longest_first([t for t in tests if t["kind"] != "py"], durations), results)
     python_tests = [t for t in tests if t["kind"] == "py"]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, verdict in zip(python_tests, pool.map(lambda t: run_python(args, t),
@@ -316,6 +386,19 @@ def main():
             print(line)
     (out / "measurements.txt").write_text("".join(f"{line}\n" for line in found),
                                           encoding="utf-8")
+
+    seconds = {}
+    for test in tests:
+        try:
+            seconds[test["name"]] = int(float(
+                (out / "logs" / f"{test['name']}.seconds").read_text(encoding="utf-8")))
+        except (OSError, ValueError):
+            pass
+    ranked = sorted(seconds.items(), key=lambda item: -item[1])
+    (out / "durations.txt").write_text("".join(f"{name} {value}\n" for name, value in ranked),
+                                       encoding="utf-8")
+    if ranked:
+        print("Longest tests: " + ", ".join(f"{name} {value} s" for name, value in ranked[:5]))
 
     if not tests and not errors:
         print(f"FAIL  {args.list} lists no test")
