@@ -40,6 +40,17 @@ def verdict(record, text, timeout):
     return f"fail {record}"
 
 
+def row_seconds(row):
+    """Run time of one row: its folder changes when the run opens its streams,
+    and the streams last change when it ends."""
+    try:
+        start = row.stat().st_ctime
+        end = max((row / stream).stat().st_mtime for stream in ("stdout", "stderr"))
+    except (OSError, ValueError):
+        return None
+    return max(0.0, end - start)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("manifest")
@@ -99,6 +110,9 @@ def main():
         Path(test["log"]).write_text(header + text, encoding="utf-8")
         result = verdict(records.get(index), text, args.timeout)
         Path(test["result"]).write_text(result + "\n", encoding="utf-8")
+        seconds = row_seconds(row)
+        if seconds is not None and "seconds" in test:
+            Path(test["seconds"]).write_text(f"{seconds:.0f}\n", encoding="utf-8")
     return code
 
 
