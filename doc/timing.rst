@@ -63,27 +63,25 @@ release, with the overflow bank, the counters and the scrubber in place.
 =========================================  ====================
 Figure                                     Value
 =========================================  ====================
-Cells                                      1,128,918
-Registers                                  192,959
-Area                                       1,091,495 um\ :sup:`2`
-Worst setup slack, layout estimate         +1 ps
-Worst setup slack, ideal clock             -89.5 ps
-Total negative slack, ideal clock          -148.1 ps
-Failing endpoints, ideal clock             3
+Cells                                      1,131,083
+Registers                                  193,357
+Area                                       1,091,983 um\ :sup:`2`
+Worst setup slack, layout estimate         +5 ps
+Worst setup slack, ideal clock             -63.8 ps
+Total negative slack, ideal clock          -903.5 ps
+Failing endpoints, ideal clock             44
 =========================================  ====================
 
 The layout estimate meets the clock, so ``make synth`` passes. With ideal
-clocks and no buffer repair, three endpoints of one group still miss it.
+clocks and no buffer repair, 44 endpoints of one group still miss it.
 
-* Tree level, cycle 2 (-89.5 ps, -58.5 ps and -0.2 ps). The low index bits
-  of child 7 (``child_low_r``) in level 1 of tree 0 and level 7 of tree 2
-  are late. The corrected low three bits of the base word's node index and
-  leaf base each drive some 30 gates (the nine sums of the low bits and k,
-  and the range flags), and the path crosses two such nets without buffers,
-  about 540 ps of the cycle. The next step is to correct these six bits
-  from a flip that cycle 1 decodes, since cycle 1 has some 190 ps to spare,
-  and to keep that copy for the sums alone, so that the sums and the range
-  flags no longer load one net.
+* Overflow bank (-63.8 ps, then -22.7 ps and less). All 44 endpoints are
+  bits of ``best_r`` in pair 104 of the bank, from the rule id of entry 208.
+  Synthesis built the compare of the two records as a ripple chain of some
+  15 gates (about 860 ps), and the select that it drives reaches 45 loads
+  through one small inverter (about 340 ps). A compare built as a tree of
+  halves, as in the tree levels, and a copy of the select per half of the
+  record would each recover more than the miss.
 
 Every other group meets the clock. The worst slack of each register group,
 with ideal clocks:
@@ -91,24 +89,24 @@ with ideal clocks:
 =========================================  =========  ============================================================
 Group                                      Slack      Worst path
 =========================================  =========  ============================================================
-Tree level, cycle 1 (read, syndrome)       +185.5 ps  level 1 one-hot read address to ``lookup_base_syndrome_r``
-Tree level, cycle 2 (correct, count, add)  -89.5 ps   ``base_syndrome_high_r`` to ``child_low_r`` (level 1)
-Tree level, cycle 3 (child select)         +246.4 ps  ``node_fail_r`` to the read row of level 3's node RAM
-Tree leaf                                  +412.0 ps  leaf RAM read row to ``leaf_syndrome_r``
-Bucket stage, cycle 1 (read, syndrome)     +244.5 ps  macro read row to ``syndrome_r``
-Bucket stage, cycle 2 (correct, compare)   +407.8 ps  ``syndrome_r`` to the range compare registers
-Bucket stage, cycle 3 (match, merge)       +82.3 ps   ``rule_id_r`` to ``best_r`` of the same stage
-Bucket unit, other                         +82.3 ps   ``rule_id_r`` to ``best_r`` of the same stage
-Command engine, fetch address add          +205.7 ps  ``fetch_index_r`` to ``ar_addr_r``
-Command engine, completion address adds    +624.1 ps  ``write_r`` to ``aw_addr_r``
-Command engine, any                        +39.1 ps   ``slot_r`` to ``entry_cpl_addr_r``
-Key extractor                              +555.9 ps  ``i_key_tuser`` to ``in_offset_r``
-Generation unit                            +438.6 ps  ``i_key_tvalid`` to ``ready_r``
-Resolver                                   +56.6 ps   ``i_res_tready`` to the result FIFO count
-Overflow bank                              +11.1 ps   ``best_r`` of one level to ``best_r`` of the next
-Counters                                   +185.0 ps  ``s2_syndrome_high_r`` to ``s3_byte_carry_r``
-Scrubber                                   +140.5 ps  ``o_scrub_done`` of the generation unit to ``word_r``
-Register block                             +186.8 ps  ``miss_count_r`` bit 0 to bit 31
+Tree level, cycle 1 (read, syndrome)       +147.2 ps  level 1 one-hot read address to ``sum_leaf_low_r``
+Tree level, cycle 2 (correct, count, add)  +65.0 ps   ``syndrome_high_r`` to ``child_carry_r`` (level 6)
+Tree level, cycle 3 (child select)         +79.3 ps   ``node_fail_r`` to the address of level 3's base RAM
+Tree leaf                                  +412.8 ps  leaf RAM read row to ``leaf_syndrome_r``
+Bucket stage, cycle 1 (read, syndrome)     +201.4 ps  macro read row to ``syndrome_r``
+Bucket stage, cycle 2 (correct, compare)   +352.4 ps  ``syndrome_r`` to the range compare registers
+Bucket stage, cycle 3 (match, merge)       +166.7 ps  ``rule_id_r`` to ``best_r`` of the same stage
+Bucket unit, other                         +166.7 ps  ``rule_id_r`` to ``best_r`` of the same stage
+Command engine, fetch address add          +268.0 ps  ``fetch_index_r`` to ``ar_addr_r``
+Command engine, completion address adds    +624.4 ps  ``write_r`` to ``aw_addr_r``
+Command engine, any                        +107.7 ps  ``slot_r`` to ``entry_cpl_addr_r``
+Key extractor                              +671.8 ps  ``in_offset_r`` to ``window_r``
+Generation unit                            +407.9 ps  ``live_r`` to ``queue_r``
+Resolver                                   +54.0 ps   ``i_res_tready`` to the result FIFO count
+Overflow bank                              -63.8 ps   rule id of an entry to ``best_r`` of its pair
+Counters                                   +213.3 ps  ``s2_syndrome_low_r`` to ``s3_byte_carry_r``
+Scrubber                                   +144.6 ps  ``o_scrub_done`` of the generation unit to ``word_r``
+Register block                             +150.8 ps  error log count to the log RAM
 =========================================  =========  ============================================================
 
 Changes of this release
@@ -117,8 +115,8 @@ Changes of this release
 The run before these changes, of ``make synth`` on the same build, missed
 the clock by 90.1 ps with ideal clocks, at 82 endpoints (total -2,981.6 ps,
 layout estimate +10 ps). We changed the RTL of each path and kept every
-latency and every value that the ports show, cycle for cycle. Two attempts
-were run, and the table at the end of this section gives both.
+latency and every value that the ports show, cycle for cycle. Three attempts
+were run, and the table at the end of this section gives all three.
 
 Register block counts
   The saturating counts (``ECC_CORR_CNT``, ``ECC_UNCORR_CNT``, ``SCRUB_PASS``
@@ -162,29 +160,47 @@ Tree level, cycle 2
   level. In the first attempt the levels were still picked one by one, and
   cycle 2 missed by 203.3 ps through that chain of selects.
 
-=========================================  ===========  ===========  ===========
-Group                                      Before       Attempt 1    Attempt 2
-=========================================  ===========  ===========  ===========
-Tree level, cycle 1                        -12.0 ps     +192.9 ps    +185.5 ps
-Tree level, cycle 2                        -47.2 ps     -203.3 ps    -89.5 ps
-Tree level, cycle 3                        +147.0 ps    +141.3 ps    +246.4 ps
-Bucket stage, cycle 1                      +15.1 ps     -56.2 ps     +244.5 ps
-Overflow bank                              +25.3 ps     -67.5 ps     +11.1 ps
-Register block                             -90.1 ps     +206.3 ps    +186.8 ps
-Worst, any path                            -90.1 ps     -203.3 ps    -89.5 ps
-Total negative slack                       -2,981.6 ps  -3,229.2 ps  -148.1 ps
-Failing endpoints                          82           89           3
-Layout estimate                            +10 ps       +7 ps        +1 ps
-=========================================  ===========  ===========  ===========
+Tree level, low base bits
+  Cycle 1 now also corrects the low three bits of the node index and of the
+  leaf base of the lookup's base word, from the word at the SRAM output and a
+  flip decoded there, and registers them (``sum_node_low_r`` and
+  ``sum_leaf_low_r``). Only the nine sums of the low bits and k read this
+  copy. The range flags still take the bits that cycle 2 corrects, so each
+  net now carries one of the two loads. Before, each of these six bits drove
+  some 30 gates, and the path to ``child_low_r`` crossed two such nets
+  without buffers (-89.5 ps in attempt 2). An assertion checks that the two
+  copies agree on every lookup, also when the word is uncorrectable.
+
+=========================================  ===========  ===========  ===========  ===========
+Group                                      Before       Attempt 1    Attempt 2    Attempt 3
+=========================================  ===========  ===========  ===========  ===========
+Tree level, cycle 1                        -12.0 ps     +192.9 ps    +185.5 ps    +147.2 ps
+Tree level, cycle 2                        -47.2 ps     -203.3 ps    -89.5 ps     +65.0 ps
+Tree level, cycle 3                        +147.0 ps    +141.3 ps    +246.4 ps    +79.3 ps
+Bucket stage, cycle 1                      +15.1 ps     -56.2 ps     +244.5 ps    +201.4 ps
+Overflow bank                              +25.3 ps     -67.5 ps     +11.1 ps     -63.8 ps
+Register block                             -90.1 ps     +206.3 ps    +186.8 ps    +150.8 ps
+Worst, any path                            -90.1 ps     -203.3 ps    -89.5 ps     -63.8 ps
+Total negative slack                       -2,981.6 ps  -3,229.2 ps  -148.1 ps    -903.5 ps
+Failing endpoints                          82           89           3            44
+Layout estimate                            +10 ps       +7 ps        +1 ps        +5 ps
+=========================================  ===========  ===========  ===========  ===========
 
 Attempt 1 held the register block counts and read select, the one-hot read
 address of the flop form and the two compares per depth. Attempt 2 added the
-depth classes and the one-hot read row of the macro form, and is the RTL of
-this release. The bucket stage and the overflow bank, whose RTL attempt 1
-did not touch, moved with the run-to-run spread described below. The
-overflow bank's path is a compare of two best records that selects a
-record, with a fan-out of some 45 on the select, so it is the next one to
-watch.
+depth classes and the one-hot read row of the macro form. Attempt 3 added the
+low base bits of cycle 1 and is the RTL of this release. From attempt 3 on,
+the cycle 1 group also ends at the one-hot base syndrome halves and at the
+two new registers, and its worst path now ends at ``sum_leaf_low_r``.
+
+The bucket stage and the overflow bank, whose RTL none of the attempts
+touched, moved with the run-to-run spread described below. Cycle 3 of the
+tree level lost 167 ps in attempt 3, although its logic (``node_fail_r``
+through the child select to the next level's address) did not change, and
+it still meets the clock. The overflow bank's path is a compare of
+two best records that selects a record, with a fan-out of some 45 on the
+select. In attempt 3 it is the only group that misses, as described under
+Results.
 
 Earlier changes
 ---------------

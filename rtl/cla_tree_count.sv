@@ -17,6 +17,9 @@ module cla_tree_count
     input  child_e [CHILDREN-2:0]              i_stored_type,
     input  child_e [CHILDREN-1:0]              i_fixed_type,
     input  base_t                              i_base,
+    // The same low bits of the base, on nets of their own for the sums
+    input  logic   [ CHILD_W-1:0]              i_node_low,
+    input  logic   [ CHILD_W-1:0]              i_leaf_low,
     output logic   [CHILDREN-1:0]              o_child_over,
     output logic   [CHILDREN-1:0][CHILD_W-1:0] o_child_low,
     output logic   [CHILDREN-1:0]              o_child_carry
@@ -162,11 +165,12 @@ module cla_tree_count
   end
 
   // The last level has no internal children and never looks at their level
+  // or their base
   if (LEVEL + 1 >= NODE_STAGES) begin : g_last_level
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_level;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_level = ^i_base.node_level;
+    assign unused_level = ^{i_base.node_level, i_base.node_index};
   end
 
   // A level outside every class is out of range
@@ -222,8 +226,8 @@ module cla_tree_count
         leaf_select = count_select(leaf_ahead[n], count_e'(v));
         internal_child_over[n][v] = |(node_over & internal_select);
         leaf_child_over[n][v] = |(leaf_over & leaf_select);
-        internal_child_sum[n][v] = select_sum(i_base.node_index[CHILD_W-1:0], internal_select);
-        leaf_child_sum[n][v] = select_sum(i_base.leaf_base[CHILD_W-1:0], leaf_select);
+        internal_child_sum[n][v] = select_sum(i_node_low, internal_select);
+        leaf_child_sum[n][v] = select_sum(i_leaf_low, leaf_select);
       end
     end
   end

@@ -308,6 +308,35 @@ module cla_tree_level
     end
   end
 
+  // Low three bits of both child bases, corrected here for the sums of the
+  // child counts alone. Cycle 2 corrects the same bits again for the range
+  // flags, so the two loads sit on separate nets. One copy drove some 30 gates
+  // and missed cycle 2 by 90 ps.
+  localparam int unsigned NODE_LOW_OFF = LEVEL_W;
+  localparam int unsigned LEAF_LOW_OFF = LEVEL_W + NODE_IDX_W;
+
+  function automatic logic base_bit_flip(input logic [BASE_CHECK_W-1:0] syndrome,
+                                         input int unsigned bit_index);
+    return syndrome[BASE_HAMMING_W] &&
+        syndrome[BASE_HAMMING_W-1:0] == BASE_HAMMING_W'(ecc_position(bit_index));
+  endfunction
+
+  logic [CHILD_W-1:0] sum_node_low_r;
+  logic [CHILD_W-1:0] sum_leaf_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (active_1_r) begin
+      for (int i = 0; i < CHILD_W; i++) begin
+        sum_node_low_r[i] <= base_rdata[walk_1_r.gen][NODE_LOW_OFF+i] ^ base_bit_flip(
+            base_syndrome[walk_1_r.gen], NODE_LOW_OFF + i
+        );
+        sum_leaf_low_r[i] <= base_rdata[walk_1_r.gen][LEAF_LOW_OFF+i] ^ base_bit_flip(
+            base_syndrome[walk_1_r.gen], LEAF_LOW_OFF + i
+        );
+      end
+    end
+  end
+
   cla_ecc_fix #(
       .DATA_W(NODE_W)
   ) u_node_fix (
@@ -440,6 +469,8 @@ module cla_tree_level
       .i_stored_type(stored_type[CHILDREN-2:0]),
       .i_fixed_type (fixed_type),
       .i_base       (count_base),
+      .i_node_low   (sum_node_low_r),
+      .i_leaf_low   (sum_leaf_low_r),
       .o_child_over (child_over),
       .o_child_low  (child_low),
       .o_child_carry(child_carry)
@@ -787,6 +818,11 @@ module cla_tree_level
   a_count_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_2_r && !base_uncorrectable |-> count_base == base);
+
+  a_sum_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_2_r |-> sum_node_low_r == count_base.node_index[CHILD_W-1:0] &&
+                     sum_leaf_low_r == count_base.leaf_base[CHILD_W-1:0]);
 
   a_child_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,10 @@ set tree_cycle1_ends {
   g_tree*.u_tree.g_level*.u_level.lookup_base_word_r*
   g_tree*.u_tree.g_level*.u_level.syndrome_low_r*
   g_tree*.u_tree.g_level*.u_level.syndrome_high_r*
+  g_tree*.u_tree.g_level*.u_level.base_syndrome_low_r*
+  g_tree*.u_tree.g_level*.u_level.base_syndrome_high_r*
+  g_tree*.u_tree.g_level*.u_level.sum_node_low_r*
+  g_tree*.u_tree.g_level*.u_level.sum_leaf_low_r*
 }
 set tree_cycle2_ends {
   g_tree*.u_tree.g_level*.u_level.walk_3_r*
