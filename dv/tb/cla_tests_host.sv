@@ -1146,21 +1146,84 @@ function automatic bit host_own_test(string name);
   endcase
 endfunction
 
+// One process per test, so that each test's inlined tasks become C++ of
+// their own rather than one function that the compiler takes minutes on
 initial begin
   wait (started);
-  if (host_own_test(selected)) begin
-    case (selected)
-      "host_opcodes": test_host_opcodes();
-      "host_errors": test_host_errors();
-      "host_fetch_error": test_host_fetch_error();
-      "host_cpl_error": test_host_cpl_error();
-      "host_case_commit_twice": test_host_case_commit_twice();
-      "host_case_half_commit": test_host_case_half_commit();
-      "host_doorbell_during_fetch": test_host_doorbell_during_fetch();
-      "host_cpl_full": test_host_cpl_full();
-      "host_write_rate": test_host_write_rate();
-      default: test_host_reset_first_cycle();
-    endcase
+  if (selected == "host_opcodes") begin
+    test_host_opcodes();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_errors") begin
+    test_host_errors();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_fetch_error") begin
+    test_host_fetch_error();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_cpl_error") begin
+    test_host_cpl_error();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_case_commit_twice") begin
+    test_host_case_commit_twice();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_case_half_commit") begin
+    test_host_case_half_commit();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_doorbell_during_fetch") begin
+    test_host_doorbell_during_fetch();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_cpl_full") begin
+    test_host_cpl_full();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_write_rate") begin
+    test_host_write_rate();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "host_reset_first_cycle") begin
+    test_host_reset_first_cycle();
     finish_test();
   end
 end

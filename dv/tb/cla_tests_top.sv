@@ -912,6 +912,344 @@ task automatic test_builder_update();
   check(commits == epochs, $sformatf("%0d COMMITs for %0d epochs", commits, epochs));
 endtask
 
+// ---------------------------------------------------------------------------
+// scrub_host_race: host rewrites of words that the scrubber is about to
+// correct, sorted by the order in which they met
+// ---------------------------------------------------------------------------
+// Every target word holds a single-bit error. A scrub that reads it before
+// the host write lands logs SCRUB_CORR for it and writes the old word back,
+// which the host write must then replace. A scrub that comes after the host
+// write finds a clean word and logs nothing. +RACE_TABLE picks the unit:
+// action words (default) or slot words of tree 0 stage 0, both near the start
+// of their walk. Every key reads bucket 0 of that stage through a leaf root
+// and one of two actions far above the targets, so that the scrubber finds
+// a free cycle of either memory only in a key gap.
+localparam int RACE_FIRST = 40;
+localparam int RACE_STEP = 8;
+localparam int RACE_DELAY_MAX = 240;
+localparam int RACE_MISS_ACTION = 'h1f00;
+localparam int RACE_HIT_ACTION = 'h1f01;
+localparam int RACE_WALK_LIMIT = 50000;
+
+bit race_feeding;
+bit [63:0] race_log[$];
+int race_targets;
+int race_trace;
+int race_code = TBL_ACTION;
+
+function automatic int race_word(int target);
+  return RACE_FIRST + RACE_STEP * target;
+endfunction
+
+// Old and new contents differ in every line kind
+function automatic string race_line(int target, bit fresh);
+  case (race_code)
+    TBL_SLOT:
+    return $sformatf(
+        "RULE_WR tree=0 stage=0 bucket=%0d id=%0d prio=%0d DP=%0d act=%0d",
+        race_word(target),
+        (fresh ? 2000 : 1000) + target,
+        $urandom_range(40, 1),
+        $urandom_range(65535),
+        $urandom_range(ACTION_COUNT - 1)
+    );
+    default:
+    return $sformatf("ACT_WR index=%0d rec=0x%08h%08h", race_word(target), $urandom,
+                     fresh ? 32'h0000_0000 : 32'hffff_ffff);
+  endcase
+endfunction
+
+task automatic race_feed(tb_rule rules[$]);
+  while (race_feeding) begin
+    if (u_parser.pending() < 2000) push_random_keys(rules, 1000, 5);
+    repeat (200) @(posedge clk);
+  end
+endtask
+
+task automatic race_log_pull();
+  bit [31:0] status;
+  bit [31:0] low;
+  bit [31:0] high;
+  csr_read(CSR_ERR_LOG_STATUS, status);
+  check(!status[31], "scrub_host_race: error log overflow");
+  for (int i = 0; i < int'(status[4:0]); i++) begin
+    csr_read(CSR_ERR_LOG_LO, low);
+    csr_read(CSR_ERR_LOG_HI, high);
+    race_log.push_back({high, low});
+  end
+endtask
+
+// SCRUB_POS shows the target walk only in its turn, so the last word seen
+// there is kept. Its tree and stage fields are not defined for actions.
+task automatic race_poll(inout int last);
+  bit [31:0] position;
+  @(posedge clk);
+  csr_read(CSR_SCRUB_POS, position);
+  if (race_trace > 0) begin
+    race_trace--;
+    $display("scrub_host_race: cycle %0d SCRUB_POS %08h", tb_env::cycle, position);
+  end
+  if (int'(position[31:28]) == race_code && int'(position[15:0]) > last &&
+      (race_code == TBL_ACTION || (position[27:24] == 0 && position[20:16] == 0)))
+    last = int'(position[15:0]);
+endtask
+
+task automatic test_scrub_host_race();
+  string table_name;
+  tb_rule rules[$];
+  tb_rule rule;
+  string old_line[];
+  string new_line[];
+  int offset[];
+  int entries[];
+  int order_count[2];
+  int near_count[2];
+  int last;
+  bit [31:0] value;
+  bit [511:0] data;
+  bit [511:0] expected;
+  longint start;
+
+  if (!$value$plusargs("RACE_TABLE=%s", table_name)) table_name = "action";
+  if (!$value$plusargs("RACE_TARGETS=%d", race_targets)) race_targets = 24;
+  if (!$value$plusargs("RACE_TRACE=%d", race_trace)) race_trace = 0;
+  old_line = new[race_targets];
+  new_line = new[race_targets];
+  offset = new[race_targets];
+  entries = new[race_targets];
+  race_code = table_name == "slot" ? TBL_SLOT : TBL_ACTION;
+  check(table_name == "action" || table_name == "slot", {
+        "scrub_host_race: unknown +RACE_TABLE=", table_name});
+  check(race_word(race_targets - 1) < (race_code == TBL_SLOT ? BUCKETS : RACE_MISS_ACTION),
+        "scrub_host_race: targets past the last bucket or the miss action");
+  $display("scrub_host_race: targets are %s words", table_name);
+
+  start_up();
+  race_log.delete();
+  // One rule on DP 80 behind a leaf root, so that every key reads its bucket
+  rule = new();
+  rule.id = 1;
+  rule.prio = 1;
+  rule.act_index = RACE_HIT_ACTION;
+  for (int f = 0; f < NUM_FIELDS; f++)
+  if (field_name(f) == "DP") begin
+    rule.op_a[f] = 80;
+    rule.op_b[f] = 80;
+  end
+  rules.push_back(rule);
+  model.set_rules(rules);
+  set_default_action(RACE_MISS_ACTION);
+  submit_text($sformatf("ACT_WR index=%0d rec=0x00ace0000000%04h", RACE_MISS_ACTION,
+                        RACE_MISS_ACTION));
+  submit_text($sformatf("ACT_WR index=%0d rec=0x00ace0000000%04h", RACE_HIT_ACTION,
+                        RACE_HIT_ACTION));
+  submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=0 id=1 prio=1 DP=80 act=%0d vis=0x1 gen=1",
+                        RACE_HIT_ACTION));
+  submit_text("LEAF_WR tree=0 index=0 bucket=0 mask=0x1");
+  submit_text("ROOT_WR tree=0 root=leaf:0 gen=1");
+  submit_text("COMMIT");
+  ring_wait_idle();
+
+  // Targets stored with a single-bit error
+  for (int k = 0; k < race_targets; k++) begin
+    old_line[k] = race_line(k, 1'b0);
+    new_line[k] = race_line(k, 1'b1);
+    ring_wait_idle();
+    arm_inject(1);
+    submit_text(old_line[k]);
+    ring_wait_idle();
+  end
+  csr_write(CSR_ECC_CORR_T + 12'(8 * race_code), 0);
+  csr_write(CSR_ECC_CORR_CNT, 0);
+  csr_expect(CSR_ERR_LOG_STATUS, 32'h8000_001f, 0, "scrub_host_race: log before the scrubber");
+
+  // Keys in 119 of 120 cycles, scrubber on
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_PATTERN;
+  u_parser.pattern_on = 119;
+  u_parser.pattern_period = 120;
+  race_feeding = 1'b1;
+  fork
+    race_feed(rules);
+  join_none
+  repeat (500) @(posedge clk);
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+
+  // Each write goes out a random time after the walk came within two words
+  // of its target (even targets) or reached it (odd targets)
+  last = -1;
+  for (int k = 0; k < race_targets; k++) begin
+    int word;
+    int aim;
+    int delay;
+    word  = race_word(k);
+    aim   = k % 2 == 0 ? word - 2 : word;
+    start = tb_env::cycle;
+    while (last < aim && tb_env::cycle - start < RACE_WALK_LIMIT) race_poll(last);
+    if (last < aim) begin
+      check(1'b0, $sformatf("scrub_host_race: SCRUB_POS did not show word %0d within %0d cycles (last seen %0d)",
+                            aim, RACE_WALK_LIMIT, last));
+      csr_write(CSR_SCRUB_CTRL, 0);
+      race_feeding = 1'b0;
+      u_parser.flush();
+      wait_drain();
+      race_log_pull();
+      csr_read(CSR_ECC_CORR_T + 12'(8 * race_code), value);
+      $display("scrub_host_race: %0d log entries, ECC_CORR_T[%0d] %0d when the wait ended",
+               race_log.size(), race_code, value);
+      return;
+    end
+    delay = $urandom_range(RACE_DELAY_MAX);
+    start = tb_env::cycle;
+    while (tb_env::cycle - start < delay) race_poll(last);
+    offset[k] = last - word;
+    $display("scrub_host_race: word %0d rung at cycle %0d, walk at %0d", word, tb_env::cycle, last);
+    submit_text(new_line[k]);
+    ring_wait_idle();
+    race_log_pull();
+  end
+
+  // Past the last target, then everything stopped
+  start = tb_env::cycle;
+  while (last < race_word(race_targets - 1) + 2 && tb_env::cycle - start < RACE_WALK_LIMIT)
+    race_poll(last);
+  check(last >= race_word(race_targets - 1) + 2, "scrub_host_race: walk stopped at the last target");
+  csr_write(CSR_SCRUB_CTRL, 0);
+  race_feeding = 1'b0;
+  u_parser.flush();
+  wait_drain();
+  race_log_pull();
+
+  // Orders from the log: an entry means the scrub read the old word first
+  foreach (entries[k]) entries[k] = 0;
+  foreach (race_log[i]) begin
+    bit [63:0] entry;
+    bit known;
+    entry = race_log[i];
+    known = 1'b0;
+    for (int k = 0; k < race_targets; k++)
+    if (int'(entry[39:24]) == race_word(k)) begin
+      known = 1'b1;
+      entries[k]++;
+    end
+    check(known && int'(entry[7:0]) == LOGC_SCRUB_CORR && int'(entry[15:12]) == race_code &&
+          entry[11:8] == 0 && entry[20:16] == 0 && entry[63:56] == 8'h83,
+          $sformatf(
+          "scrub_host_race: log entry %016h, expected SCRUB_CORR of a target with syndrome 83",
+          entry));
+  end
+  order_count = '{0, 0};
+  near_count  = '{0, 0};
+  for (int k = 0; k < race_targets; k++) begin
+    check(entries[k] <= 1, $sformatf("scrub_host_race: %0d SCRUB_CORR entries for word %0d",
+                                     entries[k], race_word(k)));
+    order_count[entries[k] > 0]++;
+    if (offset[k] >= -2 && offset[k] <= 1) near_count[entries[k] > 0]++;
+    $display("scrub_host_race: word %0d, walk at %0d at the doorbell, %s", race_word(k),
+             race_word(k) + offset[k], entries[k] > 0 ? "scrub first" : "host first");
+  end
+  csr_read(CSR_ECC_CORR_T + 12'(8 * race_code), value);
+  check(int'(value) == order_count[1], $sformatf(
+        "scrub_host_race: ECC_CORR_T[%0d] %0d, %0d SCRUB_CORR entries", race_code, value,
+        order_count[1]));
+  csr_expect(CSR_ECC_CORR_CNT, '1, 0, "scrub_host_race: ECC_CORR_CNT");
+
+  // The host's word survives either way, clean
+  for (int k = 0; k < race_targets; k++) begin
+    expected = host_expected(host_parse(new_line[k]), race_code);
+    host_read(race_code, 0, 1'b0, 0, race_word(k), data);
+    check(data == expected, $sformatf("scrub_host_race: word %0d reads %h, host wrote %h (%s)",
+                                      race_word(k), data, expected, entries[k] > 0 ?
+                                      "scrub first" : "host first"));
+  end
+
+  $display("MEASURE scrub_race_host_first %0d", order_count[0]);
+  $display("MEASURE scrub_race_scrub_first %0d", order_count[1]);
+  $display("MEASURE scrub_race_near_host_first %0d", near_count[0]);
+  $display("MEASURE scrub_race_near_scrub_first %0d", near_count[1]);
+  check(near_count[0] > 0 && near_count[1] > 0, $sformatf(
+        "scrub_host_race: orders seen near the target: host first %0d, scrub first %0d",
+        near_count[0], near_count[1]));
+endtask
+
+// ---------------------------------------------------------------------------
+// commit_both_live: a COMMIT while a stalled consumer holds keys of both
+// generations, and shared writes that must wait for the old one
+// ---------------------------------------------------------------------------
+localparam int LIVE_OLD_KEYS = 40;
+localparam int LIVE_NEW_KEYS = 30;
+localparam int LIVE_HOLD_CYCLES = 3000;
+
+task automatic live_expect(int live0, int live1, string what);
+  csr_expect(CSR_LIVE0, 32'hffff, live0, {"commit_both_live: LIVE0 ", what});
+  csr_expect(CSR_LIVE1, 32'hffff, live1, {"commit_both_live: LIVE1 ", what});
+endtask
+
+task automatic live_push(tb_rule rules[$], int count);
+  longint start;
+  push_random_keys(rules, count, 80);
+  start = tb_env::cycle;
+  while (u_parser.pending() > 0 && tb_env::cycle - start < 10000) @(posedge clk);
+  check(u_parser.pending() == 0, $sformatf(
+        "commit_both_live: %0d keys not accepted with %0d results held", u_parser.pending(),
+        sb.pending.size()));
+  repeat (LATENCY + 8) @(posedge clk);
+endtask
+
+task automatic test_commit_both_live();
+  tb_rule old_rules[$];
+  tb_rule new_rules[$];
+  bit [63:0] records[8];
+  bit [511:0] data;
+  int done;
+
+  start_up();
+  flat_load(0, 1'b1, old_rules);
+  submit_commit();
+  ring_wait_idle();
+  flat_load(1, 1'b0, new_rules);
+  ring_doorbell();
+  ring_wait_idle();
+  host_gen_expect(1'b1, "commit_both_live: before the COMMIT");
+  live_expect(0, 0, "with no keys");
+
+  // Generation 1 keys held, then the COMMIT and generation 0 keys behind them
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_consumer.hold = 1'b1;
+  u_parser.mode = u_parser.MODE_CONTINUOUS;
+  live_push(old_rules, LIVE_OLD_KEYS);
+  live_expect(0, LIVE_OLD_KEYS, "with generation 1 held");
+  model.set_rules(new_rules);
+  submit_commit();
+  ring_wait_idle();
+  host_gen_expect(1'b0, "commit_both_live: COMMIT with generation 1 held");
+  live_push(new_rules, LIVE_NEW_KEYS);
+  live_expect(LIVE_NEW_KEYS, LIVE_OLD_KEYS, "with both generations held");
+
+  // Action records that only generation 1 reaches stay until it drains
+  done = cpl_log.size();
+  for (int a = 0; a < 8; a++) begin
+    records[a] = {$urandom, $urandom};
+    submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", 16 + a, records[a]));
+  end
+  ring_doorbell();
+  repeat (LIVE_HOLD_CYCLES) @(posedge clk);
+  check(cpl_log.size() == done, $sformatf(
+        "commit_both_live: %0d action writes completed with generation 1 keys held",
+        cpl_log.size() - done));
+  live_expect(LIVE_NEW_KEYS, LIVE_OLD_KEYS, "after the writes waited");
+
+  u_consumer.hold = 1'b0;
+  ring_wait_idle();
+  wait_drain();
+  live_expect(0, 0, "after the drain");
+  for (int a = 0; a < 8; a++) begin
+    host_read(TBL_ACTION, 0, 1'b0, 0, 16 + a, data);
+    check(data[63:0] == records[a], $sformatf("commit_both_live: action %0d reads %016h, wrote %016h",
+                                              16 + a, data[63:0], records[a]));
+  end
+endtask
+
 // One process per test keeps each test's code apart after task inlining
 function automatic bit top_test_known(string name);
   case (name)
@@ -930,6 +1268,8 @@ function automatic bit top_test_known(string name);
     "random_lookup": return 1'b1;
     "key_profiles": return 1'b1;
     "builder_update": return 1'b1;
+    "scrub_host_race": return 1'b1;
+    "commit_both_live": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -1050,6 +1390,22 @@ initial begin
   wait (started);
   if (selected == "builder_update") begin
     test_builder_update();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "scrub_host_race") begin
+    test_scrub_host_race();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "commit_both_live") begin
+    test_commit_both_live();
     finish_test();
   end
 end
