@@ -142,6 +142,7 @@ module cla_tree_tb
   int unsigned node_flip  [int];
   wide_t       base_mem   [int];
   int unsigned base_inject[int];
+  int unsigned base_flip  [int];
   wide_t       leaf_mem   [int];
   int unsigned leaf_inject[int];
   wide_t       root_mem   [2];
@@ -188,6 +189,16 @@ module cla_tree_tb
     if (inject != 1 || flip == 0) return injected_syndrome(node_bits, inject);
     hamming = 0;
     while ((1 << hamming) < 64 + hamming + 1) hamming++;
+    return (1 << hamming) | bit_position(flip);
+  endfunction
+
+  function automatic int unsigned base_syndrome(input int key, input int unsigned inject);
+    int unsigned flip;
+    int unsigned hamming;
+    flip = base_flip.exists(key) ? base_flip[key] : 0;
+    if (inject != 1 || flip == 0) return injected_syndrome(BASE_BITS, inject);
+    hamming = 0;
+    while ((1 << hamming) < BASE_BITS + hamming + 1) hamming++;
     return (1 << hamming) | bit_position(flip);
   endfunction
 
@@ -337,7 +348,7 @@ module cla_tree_tb
         node_at.syndrome = '0;
       end
       if (base_inject_now == 1) begin
-        base_at.syndrome = SYNDROME_W'(injected_syndrome(BASE_BITS, 1));
+        base_at.syndrome = SYNDROME_W'(base_syndrome(base_key(gen, level, index), 1));
         note_corrected(result, base_at);
         base_at.syndrome = '0;
       end
@@ -634,6 +645,7 @@ module cla_tree_tb
     if (write_base) begin
       base_mem[base_key(gen, level, index)] = base;
       base_inject[base_key(gen, level, index)] = inject;
+      base_flip[base_key(gen, level, index)] = 0;
     end
     access (op, ret);
     check(ret == '0, "write returned data");
@@ -700,7 +712,8 @@ module cla_tree_tb
     access (op, ret);
     check(ret.corrected === (inject == 1) && ret.uncorrectable === (inject == 2) &&
           !ret.cancelled && ret.syndrome === SYNDROME_W'(table_sel == TBL_NODE ?
-          content_syndrome(node_key(stage, index), inject) : injected_syndrome(width, inject)),
+          content_syndrome(node_key(stage, index), inject) : table_sel == TBL_BASE ?
+          base_syndrome(base_key(gen, stage, index), inject) : injected_syndrome(width, inject)),
           $sformatf(
           "read %s stage %0d index %0d gen %0d: flags %b%b syndrome %h, injected %0d",
           table_sel.name(),
@@ -1006,6 +1019,28 @@ module cla_tree_tb
     node_flip[key] = flip;
   endtask
 
+  int unsigned base_low_flips = 0;
+
+  task automatic flip_base_low(input int unsigned index, input bit gen);
+    int key;
+    int unsigned flip;
+    key = base_key(gen, 0, index);
+    if (stored_inject(base_inject, key) != 0) return;
+    flip = pick(2) ? 5 + pick(3) : 17 + pick(3);
+    @(negedge clk);
+    if (gen) begin
+      u_dut.g_level[0].u_level.g_base_ram[1].u_base_ram.g_flops.mem[index][flip] =
+          !u_dut.g_level[0].u_level.g_base_ram[1].u_base_ram.g_flops.mem[index][flip];
+    end else begin
+      u_dut.g_level[0].u_level.g_base_ram[0].u_base_ram.g_flops.mem[index][flip] =
+          !u_dut.g_level[0].u_level.g_base_ram[0].u_base_ram.g_flops.mem[index][flip];
+    end
+    base_inject[key] = 1;
+    base_flip[key] = flip;
+    base_low_flips++;
+  endtask
+
+
   task automatic test_ecc();
     inject_percent = 8;
     for (int round = 0; round < 2; round++) begin
@@ -1017,6 +1052,13 @@ module cla_tree_tb
         read_check(TBL_NODE, 0, (i + 1) % depth_of(0), 0);
         flip_child_type(i);
       end
+      for (int unsigned i = 0; i < depth_of(0); i++) begin
+        for (int g = 0; g < 2; g++) begin
+          read_check(TBL_BASE, 0, (i + 1) % depth_of(0), g);
+          flip_base_low(i, g);
+        end
+      end
+      $display("base low bit flips %0d", base_low_flips);
       read_all(2);
       traffic_new_roots(10, 500, 80);
       drain();
@@ -1100,7 +1142,8 @@ module cla_tree_tb
     access (op, ret);
     check(ret.corrected === (inject == 1) && ret.uncorrectable === (inject == 2) &&
           !ret.cancelled && ret.syndrome === SYNDROME_W'(table_sel == TBL_NODE ?
-          content_syndrome(node_key(stage, index), inject) : injected_syndrome(width, inject)),
+          content_syndrome(node_key(stage, index), inject) : table_sel == TBL_BASE ?
+          base_syndrome(base_key(gen, stage, index), inject) : injected_syndrome(width, inject)),
           $sformatf(
           "scrub %s stage %0d index %0d gen %0d: flags %b%b%b syndrome %h, injected %0d",
           table_sel.name(),
