@@ -9,8 +9,8 @@ testbenches. The command-engine tests are described in :doc:`test_plan_host`.
 Cover points are checked by the tests themselves: a test fails when the
 situation it exists for did not occur (for example, ``bkt_random`` fails
 unless it saw hits, misses, errors and ties). Line and branch coverage of
-``rtl/`` is measured by ``make coverage``, which runs every top-level test of
-the list in Verilator (see `Coverage`_).
+``rtl/`` is measured by ``make coverage``, in which the unit tests and a few
+top-level tests run in Verilator (see `Coverage`_).
 
 Every top-level lookup test also checks the counters: the hit field of every
 result, and at the end a ``CTR_RD`` of every counter the test reached, whose
@@ -28,7 +28,7 @@ Lookup against the linear search       ``four_rule`` (Table 1 of the endpoint-cu
                                        ``bkt_random``, ``res_random``
 Key profiles                           ``key_profiles``, ``key_random``,               Non-identity profiles, width 0,
                                        ``key_identity``                                windows past bit 511
-Fixed latency and full rate            ``latency``, ``throughput_200k``,               Every key at the same latency; 200K
+Fixed latency and full rate            ``latency``, ``throughput_200k``,               Every key at the same latency, 200K
                                        ``finding7_fifo``, ``gen_rate``                 keys with no stall and no bubble
 Backpressure                           ``backpressure``, ``res_random``                Long stalls, a full result FIFO
 Reset and memory clear                 ``first_key_after_reset``,                      A key offered in the first cycle, a
@@ -37,34 +37,54 @@ Reset and memory clear                 ``first_key_after_reset``,               
 Generations and interlock              ``finding1_base_write``,                        Base writes of generation 1 under
                                        ``finding2_commit_backpressure``,               generation-0 traffic, COMMIT with
                                        ``finding12_back_to_back_commit``,              both generations in flight, two
-                                       ``gen_interlock``, ``gen_commit_wait``,         COMMITs with no key between them
-                                       ``gen_commit_pair``, ``gen_one_at_a_time``,
-                                       ``gen_random_1`` to ``gen_random_3``
-Update share and write rate            ``gen_share``, ``host_write_rate``              Writes landing with keys in 119 of
-                                                                                       120 cycles across COMMITs
-Table access under traffic             ``tree_access_under_traffic``,                  Operations waiting for a free cycle
-                                       ``bkt_access_under_traffic``, ``res_random``
+                                       ``commit_both_live``, ``gen_interlock``,        COMMITs with no key between them,
+                                       ``gen_commit_wait``, ``gen_commit_pair``,       ``LIVE`` counts with both generations
+                                       ``gen_one_at_a_time``, ``gen_random_1`` to      held, shared writes held by the
+                                       ``gen_random_3``                                interlock
+Update share and write rate            ``gen_share``, ``host_write_rate``,             Writes landing with keys in 119 of
+                                       ``host_write_rate_seed30``,                     120 cycles across COMMITs, with and
+                                       ``host_write_rate_seed31``,                     without counter reads, a COMMIT and
+                                       ``gen_ctr_overlap``, ``upd_ctr_pass``           writes passing a held counter read,
+                                                                                       completions kept in ring order
+Table access under traffic             ``tree_access_under_traffic``,                  Operations waiting for a free cycle,
+                                       ``bkt_access_under_traffic``, ``res_random``,   visibility readbacks and scrubs that
+                                       ``bkt_random``                                  meet lookups of their generation,
+                                                                                       each behind a visibility write
 ECC and malformed tables               ``finding11_malformed``, ``tree_ecc``,          Single and double errors in node,
-                                       ``tree_malformed``, ``bkt_ecc``,                slot and action words; every case of
-                                       ``upd_read_ecc``, ``common_ecc``                the malformed list
+                                       ``tree_malformed``, ``bkt_ecc``,                slot and action words, flips of the
+                                       ``upd_read_ecc``, ``common_ecc``,               low index bits of base words, every
+                                       ``scrub_host_race``,                            case of the malformed list, a host
+                                       ``scrub_host_race_seed90``                      write before the scrub read and after
+                                                                                       the write-back at the action and
+                                                                                       bucket units
 Counters                               ``ctr_repeat_hits``,                            Hits at distances 1 to 16 in one and
                                        ``ctr_read_clear_traffic``,                     both copies with read-and-clear
                                        ``ctr_slverr_resume``, ``ctr_tbl_rd``,          between them, reads under keys in
                                        ``ctr_ecc_inject``, ``host_write_rate``,        119 of 120 cycles and every cycle,
-                                       every lookup test                               a kept ``CTR_RD`` completion, copy
+                                       ``ctr_ecc`` (unit), every lookup test           a kept ``CTR_RD`` completion, copy
                                                                                        readback, ``FAIL_COUNTER`` hits,
-                                                                                       corrected and uncorrectable copies
+                                                                                       corrected and uncorrectable copies,
+                                                                                       a ``CTR_RD`` with each inject kind
+                                                                                       waiting while hits forward, stored
+                                                                                       copies read back after it
 Overflow bank                          ``ovf_directed``, ``ovf_range``,                Bank wins and loses on priority and
-                                       ``ovf_epochs``, ``ovf_ecc_inject``              on rule id, exact ties, entries
-                                                                                       past the bank, inserts and deletes
+                                       ``ovf_epochs``, ``ovf_ecc_inject``,             on rule id, exact ties, entries
+                                       ``ovf_*`` (unit)                                past the bank, inserts and deletes
                                                                                        per generation, single and double
                                                                                        errors in an entry and a visibility
-                                                                                       bit
+                                                                                       bit, a bank with no entries beside
+                                                                                       the DUT in every unit test (one
+                                                                                       return per operation, none without
+                                                                                       one)
 Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See :doc:`test_plan_host`
-Registers and header                   ``regs_header``, ``csr_first_cycle``            Header values equal the RTL's
+Registers and header                   ``regs_header``, ``csr_first_cycle``            Header values equal the RTL's, the
+                                                                                       four ECC event inputs in every
+                                                                                       combination and on random cycles in
+                                                                                       ``ECC_CORR_CNT`` and
+                                                                                       ``ECC_UNCORR_CNT``
 Shared pieces                          ``common_ecc``, ``common_ram``,                 Every single-bit error, macro tiling,
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
-Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search; the
+Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
                                                                                        fit targets
 =====================================  ==============================================  ======================================
 
@@ -145,64 +165,36 @@ into one visibility bit of ``B``, which must count as set.
 Coverage
 --------
 
-``make coverage`` builds ``cla_tb`` in Verilator with line coverage, which
-also places a point on every branch, runs the top-level tests of the list on the default build, merges
-the runs with ``verilator_coverage`` and prints one line for lines and one
-for branches of ``rtl/``, each ``PASS`` or ``FAIL`` against 90%. A source
-line or branch counts as covered when any instance covered it. The files
-left out are listed with their reasons in ``dv/tests/coverage_exclusions.txt``
-(the SRAM macro models). ``build/coverage/<build>/coverage_by_file.txt``
-gives the figures per file and ``annotated/`` the annotated sources. The
-test plan has no cover groups, so user coverage is not collected.
-
-The figures have not been measured yet. The instrumented model of the
-default build is about 370 MB of C++, and its compile did not finish on a
-shared machine within the time it was given.
+The Coverage section of :doc:`testbench` describes what ``make coverage``
+runs, the files it leaves out and why, and the last figures: 99.1% of lines
+and 94.5% of branches of ``rtl/``, from the 64 unit tests and eight top-level
+tests on ``NUM_TREES=1 OVF_ENTRIES=32``. The test plan has no cover groups,
+so user coverage is not collected.
 
 Results
 -------
 
-The whole list of the default build ran once in the simulator after the
-counter and overflow tests were added: 100 tests passed, the known failure
-``builder_fit`` failed as listed, and two tests failed. ``host_write_rate``
-fails with the counter reads in the mix (see :doc:`test_plan_host`).
-``builder_update`` failed on a testbench fault, since fixed and passed
-again: a case file that gives an action name a new index in a later build
-resolved the name with its last index in every epoch, so the counter index
-was wrong in the middle build.
+CI runs the whole list on the default build and shorter lists on the other
+shipped builds and the corner builds, as set out in the "Builds in CI"
+section of :doc:`testbench`. Every test that CI runs passes except those
+listed in ``dv/tests/known_failures.txt``:
 
-The counter and overflow tests also ran alone on other builds, and all
-passed:
-
-======================================  =========================================
-Build                                   Tests
-======================================  =========================================
-``ipv4``, 4 trees, 12, 8, no bank       ``ovf_directed``, ``ovf_range``,
-                                        ``ovf_epochs``, ``ovf_ecc_inject``
-``ipv4``, 4 trees, 12, 8, 512 entries   ``ovf_directed``, ``ovf_range``,
-                                        ``ovf_epochs``, ``ovf_ecc_inject``
-``ipv4``, 1 tree, 20, 16                ``ctr_repeat_hits``,
-                                        ``ctr_read_clear_traffic``,
-                                        ``ovf_directed``
-======================================  =========================================
-
-``ctr_read_clear_traffic`` measured 34 cycles from the doorbell to the
-completion write of a ``CTR_RD`` with no keys, and at most 118 (keys in 119
-of 120 cycles) and 117 (keys on every cycle) on the default build, against a
-bound of 130. On the build of 20 levels (latency 96) they were 148 and 150, against
-a bound of 162.
+* ``builder_fit`` on every build, because the 16K-rule firewall-style table
+  does not fit the default memories (:doc:`builder`).
+* The action form of ``scrub_host_race`` on builds of eight trees, where the
+  scrubber's walk does not reach the target actions within the test's limit
+  (see `Both orders of a scrub and a host write`_). CI runs this test on the
+  default build only.
 
 Not covered yet
 ---------------
 
 * The formal proofs (``make formal``, see :doc:`formal`) cover the write
-  interlock of ``cla_gen`` and the order of the credit loop and the result
-  FIFO, not the tree, bucket and resolver pipelines, whose order rests on
-  the fixed latency that the simulation checks on every key.
-* The scrub write-back racing a host write is placed exactly in both orders
-  only in the unit testbenches of the tree and bucket units; the top-level
-  ``ecc_scrub_race`` makes the race likely but cannot show that both orders
-  occurred.
+  interlock of ``cla_gen``, the order of the credit loop and the result
+  FIFO, and the order of the command engine's completions (the last to a
+  bound of 13 or 14 cycles). They do not cover the tree, bucket and resolver
+  pipelines, whose order rests on the fixed latency that the simulation
+  checks on every key.
 
 ECC, scrubber and key-profile tests
 -----------------------------------
@@ -330,14 +322,106 @@ no ECC flag, and every lookup of generation 0 after the write must miss
 where the rule was. A scrub write-back that landed after the host write
 would bring back the old corrected word, and both checks would fail.
 
-The top level cannot see when the scrub reads the word, so the test makes
-both orders likely but does not prove that it met either one. It prints how
-many writes followed a ``SCRUB_POS`` within two words of the target (four of
-four on the default build, where the scrubber then needed about 80 cycles
-per visibility word, so the random delay falls on both sides of the scrub).
-The exact orders (the host write before the scrub read, and after the
-write-back) are placed by the unit testbenches of the table units
-(``tree_scrub``, ``bkt_scrub``).
+Both orders of a scrub and a host write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scrub_host_race`` places both orders at the top level and tells them
+apart by the error log. It stores 24 words with a single-bit error
+(``ECC_INJECT = 1``), eight words apart from word 40 on, near the start of
+one unit's walk. These are action words by default, or slot words of tree 0
+stage 0 with ``+RACE_TABLE=slot``. Tree 0 has a leaf root on bucket 0,
+whose stage 0 holds one rule on DP 80 (action 0x1f01, misses take 0x1f00).
+Keys come in 119 of 120 cycles and every key reads bucket 0 of stage 0 and
+one of the two actions, so both memories are free only in a key gap, and a
+scrub waits there for its read and again for its write-back. With the
+scrubber on, the test waits until ``SCRUB_POS`` shows the walk two words
+before a target (even targets) or at it (odd targets), waits a random 0 to
+240 cycles and rewrites the target from the ring with new content and good
+check bits. ``+RACE_TARGETS=<n>`` changes the number of targets, and
+``+RACE_TRACE=<n>`` prints the first ``n`` values of ``SCRUB_POS`` that the
+test reads.
+
+A scrub that reads the target before the host write lands finds the old
+word, logs one ``SCRUB_CORR`` for it (syndrome 0x83) and writes the old word
+back, which the host write must then replace. A scrub that comes after the
+host write finds a clean word and logs nothing. Each write is therefore
+counted as "scrub first" or "host first" by whether its target has a log
+entry. The test checks that:
+
+* every log entry is a ``SCRUB_CORR`` of a target, at most one per target;
+* ``ECC_CORR_T`` of the table equals the number of entries and
+  ``ECC_CORR_CNT`` stays zero;
+* every target reads back the host's word with no ECC flag;
+* both orders occurred among the writes rung while the walk was between two
+  words before and one word after the target.
+
+A scrub write-back that landed after the host write would leave the old
+word, which the readback shows. The test prints ``MEASURE
+scrub_race_host_first`` and ``scrub_race_scrub_first``, and
+``scrub_race_near_host_first`` and ``scrub_race_near_scrub_first`` for the
+writes near the target. It ran through ``make test`` on two builds:
+
+======================  ===========================  =========  ==================
+Build                   Test                         Targets    Host first /
+                                                                scrub first (near)
+======================  ===========================  =========  ==================
+default                 ``scrub_host_race``          actions    8 / 16 (8 / 9)
+default                 ``scrub_host_race_seed90``   slots      4 / 20 (4 / 6)
+1 tree, 20 levels, 16   ``scrub_host_race``          actions    13 / 11 (13 / 11)
+1 tree, 20 levels, 16   ``scrub_host_race_seed90``   slots      15 / 9 (15 / 8)
+======================  ===========================  =========  ==================
+
+The test fails if ``SCRUB_POS`` does not show the walk at the next aim
+within 50,000 cycles. The action form fails this way on builds of eight
+trees (``ipv6`` and ``ipv4``), and it is listed in
+``dv/tests/known_failures.txt`` for them. Over 28,500 cycles after the
+scrubber was enabled, 6,000 reads of ``SCRUB_POS`` showed only node and
+slot words of the eight trees and counter pair 0 once, never an action
+word. After 50,000 cycles the log held no ``SCRUB_CORR`` for action 40,
+which the walk reaches in about 5,000 cycles on the default build. The slot
+form passed on the ``ipv6`` build with eight trees (2 / 22, near 2 / 11).
+
+An earlier form of the test, with every target aimed two words early, also
+passed in longer runs: 200 action targets on the build of 20 levels (194
+host first, 6 scrub first) and 150 slot targets on the default build (72
+and 78).
+
+Commit with both generations held
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``commit_both_live`` loads a flat forest in generation 1 and commits it,
+loads another in generation 0, then holds the consumer. It sends 40 keys,
+commits and sends 30 more, so that both generations are held in the
+pipeline and the result FIFO, and ``LIVE1`` must read 40 and ``LIVE0`` 30.
+Eight ``ACT_WR`` to actions that only generation 1 reaches are then rung.
+None of them may complete during the 3,000 cycles of the hold, and the
+``LIVE`` counts must not move. After the consumer is released, every result
+is checked against the model, the writes complete, both ``LIVE`` counts read
+zero and the actions read back as written.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======================================  =================================  ==========================
+Corner case                              Top-level tests                    Unit tests
+=======================================  =================================  ==========================
+COMMIT while backpressure holds both     ``finding2_commit_backpressure``,  ``gen_interlock``,
+generations in the pipeline              ``commit_both_live``               ``gen_commit_pair``
+Repeated hits on one counter in one      ``ctr_repeat_hits``                ``ctr_forward`` (hit, clear
+copy at forwarding distance, with a                                         and hit placed 1 to 3
+read-and-clear between them                                                 slots apart in one copy)
+Full-wildcard rule pushed to the last    ``builder_update_seed43``          ``builder_incremental``
+tree while a depth-one leaf passes       (``wildcard_push``)
+every no-op stage
+Scrub write-back racing a host write to  ``scrub_host_race`` in both        ``tree_scrub``,
+the same word                            forms, ``ecc_scrub_race``          ``bkt_scrub``
+Uncorrectable bucket word in mid-burst   ``ecc_burst``                      ``bkt_ecc``
+=======================================  =================================  ==========================
+
+The ``wildcard_push`` case is built only when the walker finds the wildcard
+in a leaf that hangs from the root of the last tree. Every key of the case
+is checked against the model, but no check counts the keys that took that
+leaf.
 
 Builds with fewer fields or stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

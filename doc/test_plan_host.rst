@@ -90,12 +90,13 @@ Test                            What it checks
                                 until ``CPL_CONS`` moves.
 ``host_write_rate``             Keys in 119 of every 120 cycles while 1,800 shared writes
                                 (``ACT_WR``, ``LEAF_WR`` and ``RULE_WR`` on tree 0, whose
-                                SRAMs the keys use) run with a read of the miss counter
-                                (cleared every other time) and a ``COMMIT`` after every
-                                nine. The gap between the completion writes of two table
-                                writes must be at most 130 cycles, the counter read
-                                included. The test programs ``UPD_SHARE = 32`` and prints
-                                it.
+                                SRAMs the keys use) run with a ``COMMIT`` after every nine.
+                                The gap between the completion writes of two table writes
+                                must be at most 130 cycles. The list runs it three times:
+                                without counter reads (``+CTR_READS=0``), and with a read
+                                of the miss counter (cleared every other time) in every
+                                block at ``UPD_SHARE = 32`` (``_seed30``) and at 16
+                                (``_seed31``). The counter reads are included in the gap.
 ``host_reset_first_cycle``      A CSR write and then a read in the first cycle after reset,
                                 a read in the first cycle after another reset, and the
                                 rings set up with a doorbell long before the memory clear
@@ -104,43 +105,69 @@ Test                            What it checks
 ==============================  ===========================================================
 
 The write-rate test prints ``MEASURE write_gap_max`` and ``MEASURE
-upd_share``. ``+UPD_SHARE=<n>``, ``+BLOCKS=<n>`` (nine writes, the counter
-reads and a ``COMMIT`` each) and ``+CTR_READS=<n>`` (counter reads per
-block, 1 by default) change the share and the length of a run.
+upd_share``. It programs ``UPD_SHARE = 32`` unless ``+UPD_SHARE=<n>`` says
+otherwise. ``+BLOCKS=<n>`` (nine writes, the counter reads and a ``COMMIT``
+each) and ``+CTR_READS=<n>`` (counter reads per block, 1 by default) change
+the length of a run and the mix.
+
+Unit tests
+----------
+
+The unit testbench of ``cla_upd`` runs the engine and the register block
+against an AXI memory model with error injection and a model of the op port
+of ``cla_gen``. The ``cla_gen`` testbench places counter reads against
+``COMMIT`` descriptors and writes.
+
+=====================  ===========================================================
+Test                   What it checks
+=====================  ===========================================================
+``upd_opcodes``        No fetch before the memory clear ends, then every write
+                       opcode and flag combination at the edges of each table.
+                       Leaf index 8192 (one past the last leaf) is sent as a
+                       ``LEAF_WR`` and as a ``TBL_RD``, and each must halt with
+                       ``RANGE`` at that index, with a good write ahead that runs
+                       and one behind that waits for the restart.
+``upd_errors``         Refused descriptors (``RANGE`` at the edge of each table,
+                       unknown table codes, a misaligned readback, ``LIVE_GEN``),
+                       each between a good descriptor ahead and one behind, and
+                       the generation check right behind a ``COMMIT`` still in
+                       flight at ``cla_gen``. A fetch-error section then runs 12
+                       rounds, with the first ``STATUS`` poll one cycle later in
+                       each, and fails on ``HALTED`` together with ``BUSY``,
+                       because nothing is outstanding after a fetch error.
+``upd_ctr_pass``       A counter read held on its side path while the ops behind
+                       it run. The generation check follows a ``COMMIT`` whose
+                       completion is still held, and a write tagged ``C`` behind
+                       the held read is refused. SLVERR on the completion of a
+                       read-and-clear, with a ``COMMIT`` and a write already run
+                       behind it, keeps all three completions, which are written
+                       again on ``RESUME``, and each operation runs exactly once.
+``gen_ctr_overlap``    A counter read held at its unit for ``4 * LATENCY + 300``
+                       cycles, in four rounds. The ``COMMIT`` and two writes
+                       behind it go ahead, a third write and a table read behind
+                       them wait, and no completion leaves ahead of the held
+                       read's.
+=====================  ===========================================================
 
 Results
 -------
 
-All twelve command-engine tests were run with the seeds of
-``dv/tests/tests.txt`` on three builds, and all pass:
+CI runs the top-level command-engine tests on the default build, the three
+write-rate tests on all three shipped builds, and the unit tests on every
+build whose parameters they take (see "Builds in CI" in :doc:`testbench`).
+They pass there. The longest gaps between landed writes were:
 
-===========  =======  =========  ===========  =====================
-Build        Trees    Levels     Stages       ``host_errors`` cases
-===========  =======  =========  ===========  =====================
-``ipv4``     4        12         8            43
-``ipv4``     1        20         16           50
-``ipv6``     8        12         8            40
-===========  =======  =========  ===========  =====================
+===========================  =====================  ===========  ===========
+Build                        ``host_write_rate``    ``_seed30``  ``_seed31``
+                             (no counter reads)
+===========================  =====================  ===========  ===========
+``ipv4``, 4 trees, 12, 8     86                     86           78
+``ipv4``, 1 tree, 20, 16     115                    115          114
+``ipv6``, 8 trees, 12, 8     95                     93           80
+===========================  =====================  ===========  ===========
 
-The gap between landed writes depends on the build, because the drain after
-a ``COMMIT`` grows with the pipeline latency. The longest gaps between landed
-writes were:
-
-===========================  =====================  =====================
-Build                        ``UPD_SHARE = 32``     ``UPD_SHARE = 64``
-===========================  =====================  =====================
-``ipv4``, 4 trees, 12, 8     75                     99
-``ipv4``, 1 tree, 20, 16     115                    147
-``ipv6``, 8 trees, 12, 8     83                     99
-===========================  =====================  =====================
-
-With 64 the build of 20 levels (latency 92) misses the 130-cycle limit, so
-the test uses 32, which meets it on all three.
-
-Those figures were taken before the counters existed. With the counter
-reads in the mix, on the default build at latency 64 (seed 29), the longest
-gap was 139 cycles at ``UPD_SHARE = 32``, which fails the test, and 123 at
-``UPD_SHARE = 16``. Without them (``+CTR_READS=0``) it was 86. A counter read
-sits between two writes in ring order and waits for a forced pair of slots
-that reaches the counters only at the end of the pipeline, so the gap
-around it grows by about ``LATENCY`` cycles.
+The gap grows with the pipeline latency, because the drain after a
+``COMMIT`` does. The counter reads do not add to it. The read waits on a
+side path for its forced pair of slots while the ``COMMIT`` and the next
+writes go ahead, and only the completions wait, so that they leave in ring
+order.
