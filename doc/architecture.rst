@@ -173,6 +173,8 @@ before the scrub read or after the write-back. A host operation cancels a
 scrub that has not read yet. When a counter scrub waits for a slot of one
 copy and a natural gap of the other parity goes by, ``cla_gen`` holds the key
 port for the next cycle; that is the only slot a scrub takes from keys.
+Finished scrubs go back to the scrubber one per cycle, round robin over the
+units, because on large builds the idle units alone fill every cycle.
 
 Generations and table access
 ----------------------------

@@ -891,7 +891,9 @@ Each table unit has its own walk through its words, and the walks run side
 by side with at most one scrub in flight per unit. The scrubber offers at
 most one scrub per cycle, taking the units in turn, and two offers are at
 least ``SCRUB_CTRL.INTERVAL`` cycles apart (0 and 1 both allow one per
-cycle). A pass covers, in this order within each unit:
+cycle). A unit's finished scrub is also handed back in turn, within
+``NUM_UNITS`` cycles of its return, so every walk moves at the rate of its
+own memory's free cycles whatever the other units do. A pass covers, in this order within each unit:
 
 =================  ========================================================
 Unit               Words

@@ -177,14 +177,9 @@ Results
 CI runs the whole list on the default build and shorter lists on the other
 shipped builds and the corner builds, as set out in the "Builds in CI"
 section of :doc:`testbench`. Every test that CI runs passes except those
-listed in ``dv/tests/known_failures.txt``:
-
-* ``builder_fit`` on every build, because the 16K-rule firewall-style table
-  does not fit the default memories (:doc:`builder`).
-* The action form of ``scrub_host_race`` on builds of eight trees, where the
-  scrubber's walk does not reach the target actions within the test's limit
-  (see `Both orders of a scrub and a host write`_). CI runs this test on the
-  default build only.
+listed in ``dv/tests/known_failures.txt``, which holds one test:
+``builder_fit`` on every build, because the 16K-rule firewall-style table
+does not fit the default memories (:doc:`builder`).
 
 Not covered yet
 ---------------
@@ -372,14 +367,17 @@ default                 ``scrub_host_race_seed90``   slots      4 / 20 (4 / 6)
 ======================  ===========================  =========  ==================
 
 The test fails if ``SCRUB_POS`` does not show the walk at the next aim
-within 50,000 cycles. The action form fails this way on builds of eight
-trees (``ipv6`` and ``ipv4``), and it is listed in
-``dv/tests/known_failures.txt`` for them. Over 28,500 cycles after the
-scrubber was enabled, 6,000 reads of ``SCRUB_POS`` showed only node and
-slot words of the eight trees and counter pair 0 once, never an action
-word. After 50,000 cycles the log held no ``SCRUB_CORR`` for action 40,
-which the walk reaches in about 5,000 cycles on the default build. The slot
-form passed on the ``ipv6`` build with eight trees (2 / 22, near 2 / 11).
+within 50,000 cycles. The action form first failed this way on builds of
+eight trees: over 28,500 cycles after the scrubber was enabled, 6,000 reads
+of ``SCRUB_POS`` showed only node and slot words of the eight trees and
+counter pair 0 once, never an action word. ``cla_gen`` handed finished
+scrubs back to the scrubber lowest unit first, and the 16 tree and bucket
+units that keys leave idle filled that path, so the action, counter and bank
+units were never reported. Reports now go round robin, and ``ecc_gen_keys``
+(unit) checks every unit's progress behind the real ``cla_gen`` at eight
+trees. With the fix the action form passed on ``NUM_TREES=8`` (the walk at
+word 39 when word 40 was written, cycle 14,652). The slot form passed on the
+``ipv6`` build with eight trees (2 / 22, near 2 / 11).
 
 An earlier form of the test, with every target aimed two words early, also
 passed in longer runs: 200 action targets on the build of 20 levels (194

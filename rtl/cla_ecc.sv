@@ -245,7 +245,7 @@ module cla_ecc
   // Units above the last grant come first
   always_comb begin
     after_last = '0;
-    for (int u = NUM_UNITS - 2; u >= 0; u--) after_last[u+1] = after_last[u] | last_grant_r[u];
+    for (int u = 1; u < NUM_UNITS; u++) after_last[u] = after_last[u-1] | last_grant_r[u-1];
   end
 
   assign request_after = waiting_r & after_last;

@@ -318,19 +318,44 @@ module cla_gen
   logic        [NUM_UNITS-1:0] report_sel;
   logic                        report_any;
   scrub_done_t                 report_record;
+  logic        [NUM_UNITS-1:0] report_last_r;
+  logic        [NUM_UNITS-1:0] report_after;
+  logic        [NUM_UNITS-1:0] held_after;
 
-  // Lowest unit first. The scrubber keeps one scrub per unit and issues one
-  // per cycle, so a waiting report is passed over only a bounded number of times.
+  // Round robin from the unit after the last report. Idle units turn a scrub
+  // around in a few cycles, and on an eight-tree build their reports alone
+  // fill every cycle, so a fixed order would hold back the last units
+  // (actions, counters, bank) for as long as keys run.
   always_comb begin
-    report_sel    = '0;
-    report_any    = 1'b0;
-    report_record = '0;
+    report_after = '0;
+    for (int u = 1; u < NUM_UNITS; u++) begin
+      report_after[u] = report_after[u-1] | report_last_r[u-1];
+    end
+  end
+
+  assign held_after = scrub_held_r & report_after;
+
+  always_comb begin
+    report_sel = '0;
+    report_any = 1'b0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (held_after[u] && !report_any) begin
+        report_sel[u] = 1'b1;
+        report_any    = 1'b1;
+      end
+    end
     for (int u = 0; u < NUM_UNITS; u++) begin
       if (scrub_held_r[u] && !report_any) begin
         report_sel[u] = 1'b1;
         report_any    = 1'b1;
-        report_record = scrub_record_r[u];
       end
+    end
+  end
+
+  always_comb begin
+    report_record = '0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (report_sel[u]) report_record = report_record | scrub_record_r[u];
     end
   end
 
@@ -341,12 +366,14 @@ module cla_gen
       cancel_sent_r      <= '0;
       o_acc_cancel       <= '0;
       o_scrub_done_valid <= 1'b0;
+      report_last_r      <= '0;
     end else begin
       scrub_out_r        <= (scrub_out_r & ~scrub_ret) | (scrub_dispatch ? scrub_sel : '0);
       scrub_held_r       <= (scrub_held_r & ~report_sel) | scrub_ret;
       cancel_sent_r      <= (cancel_sent_r | cancel_nxt) & ~scrub_ret;
       o_acc_cancel       <= cancel_nxt;
       o_scrub_done_valid <= report_any;
+      if (report_any) report_last_r <= report_sel;
     end
   end
 
@@ -567,6 +594,12 @@ module cla_gen
 
   a_scrub_out_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (scrub_out_r & scrub_held_r) == '0);
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_report_bound
+    a_report_in_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $rose(scrub_held_r[u]) |-> ##[1:NUM_UNITS] !scrub_held_r[u]);
+  end
 
   // The held slot has the parity of the copy the scrub waits for
   a_parity_hold :

@@ -311,7 +311,7 @@ module cla_ecc_tb #(
     end
   endtask
 
-  // Report one finished scrub per cycle, lowest unit first, as cla_gen does
+  // Report one finished scrub per cycle, lowest unit first
   task automatic drive_cycle();
     done_valid  <= 1'b0;
     scrub_ready <= $urandom_range(1, 100) <= ready_percent;
@@ -385,6 +385,189 @@ module cla_ecc_tb #(
       check(scrub_valid && scrub_op == offer_prev, "offer changed before it was taken");
     offer_held <= rst_n && scrub_valid && !scrub_ready;
     offer_prev <= scrub_op;
+  end
+
+  // ---------------------------------------------------------------------------
+  // A second scrubber behind the real cla_gen, for ecc_gen_keys
+  // ---------------------------------------------------------------------------
+  // The pair has at least eight trees: from about ten free units on, the
+  // scrub reports fill every cycle and the order in which cla_gen hands them
+  // back decides whether the slow units move at all.
+  localparam int unsigned PAIR_TREES = NUM_TREES > 8 ? NUM_TREES : 8;
+  localparam int unsigned PAIR_UNITS = num_units(PAIR_TREES);
+  localparam int unsigned KEY_PERIOD = 120;
+
+  logic                  pair_enable;
+  logic                  pair_scrub_valid;
+  logic                  pair_scrub_ready;
+  host_op_t              pair_scrub_op;
+  logic                  pair_done_valid;
+  scrub_done_t           pair_done;
+  logic [PAIR_UNITS-1:0] pair_acc_valid;
+  acc_op_t               pair_acc_op;
+  logic [PAIR_UNITS-1:0] pair_acc_ready;
+  logic [PAIR_UNITS-1:0] pair_acc_cancel;
+  logic [PAIR_UNITS-1:0] pair_ret_valid;
+  acc_ret_t              pair_ret         [PAIR_UNITS];
+  logic                  pair_key_ready;
+  logic                  pair_lk_valid;
+  logic [     KEY_W-1:0] pair_lk_key;
+  meta_t                 pair_lk_meta;
+  logic                  pair_op_ready;
+  logic                  pair_host_done_valid;
+  acc_ret_t              pair_host_done;
+  logic                  pair_gen;
+  logic [          15:0] pair_live0;
+  logic [          15:0] pair_live1;
+  logic                  pair_pass;
+  logic [          31:0] pair_position;
+  logic                  pair_log_valid;
+  log_entry_t            pair_log;
+  ecc_event_t            pair_event;
+
+  cla_ecc #(
+      .NUM_TREES    (PAIR_TREES),
+      .NODE_STAGES  (NODE_STAGES),
+      .BUCKET_STAGES(BUCKET_STAGES),
+      .OVF_ENTRIES  (OVF_ENTRIES)
+  ) u_pair_ecc (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_clear_done      (clear_done),
+      .i_enable          (pair_enable),
+      .i_interval        (16'd0),
+      .o_scrub_valid     (pair_scrub_valid),
+      .i_scrub_ready     (pair_scrub_ready),
+      .o_scrub_op        (pair_scrub_op),
+      .i_scrub_done_valid(pair_done_valid),
+      .i_scrub_done      (pair_done),
+      .o_pass            (pair_pass),
+      .o_position        (pair_position),
+      .o_log_valid       (pair_log_valid),
+      .o_log             (pair_log),
+      .o_event           (pair_event)
+  );
+
+  cla_gen #(
+      .NUM_TREES    (PAIR_TREES),
+      .NODE_STAGES  (NODE_STAGES),
+      .BUCKET_STAGES(BUCKET_STAGES)
+  ) u_pair_gen (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .o_key_ready       (pair_key_ready),
+      .i_key_accept      (1'b0),
+      .i_key_valid       (1'b0),
+      .i_key             ('0),
+      .i_key_meta        ('0),
+      .o_lk_valid        (pair_lk_valid),
+      .o_lk_key          (pair_lk_key),
+      .o_lk_meta         (pair_lk_meta),
+      .i_leave_valid     (1'b0),
+      .i_leave_gen       (1'b0),
+      .i_clear_done      (clear_done),
+      .i_upd_share       (16'd0),
+      .i_host_pending    (1'b0),
+      .i_op_valid        (1'b0),
+      .o_op_ready        (pair_op_ready),
+      .i_op              ('0),
+      .o_done_valid      (pair_host_done_valid),
+      .o_done            (pair_host_done),
+      .i_scrub_valid     (pair_scrub_valid),
+      .o_scrub_ready     (pair_scrub_ready),
+      .i_scrub_op        (pair_scrub_op),
+      .o_scrub_done_valid(pair_done_valid),
+      .o_scrub_done      (pair_done),
+      .i_ctr_scrub_wait  (1'b0),
+      .i_ctr_scrub_copy  (1'b0),
+      .o_acc_valid       (pair_acc_valid),
+      .o_acc_op          (pair_acc_op),
+      .i_acc_ready       (pair_acc_ready),
+      .o_acc_cancel      (pair_acc_cancel),
+      .i_ret_valid       (pair_ret_valid),
+      .i_ret             (pair_ret),
+      .o_gen             (pair_gen),
+      .o_live0           (pair_live0),
+      .o_live1           (pair_live1)
+  );
+
+  // Table units of the pair. As in the race case at the top level, keys
+  // run in 119 of 120 cycles and read tree 0's buckets, the actions and the
+  // counters, so those units find a free cycle only in the key gap. Every
+  // other unit reads in the cycle after it takes the scrub.
+  bit          pair_keyed       [PAIR_UNITS];
+  bit          pair_busy        [PAIR_UNITS];
+  longint      pair_due         [PAIR_UNITS];
+  longint      pair_returned_at [PAIR_UNITS];
+  bit          pair_report_due  [PAIR_UNITS];
+  int unsigned pair_reports     [PAIR_UNITS];
+  longint      pair_report_wait;
+
+  // Words of a pair unit in one pass
+  function automatic int unsigned pair_words(input int unsigned u);
+    int unsigned nodes;
+    nodes = 0;
+    for (int unsigned l = 0; l < NODE_STAGES; l++) nodes += level_depth(NODE_STAGES, l);
+    if (u < PAIR_TREES) return 3 * nodes + LEAVES_PER_TREE + 2;
+    if (u < 2 * PAIR_TREES) return (BUCKET_STAGES + 2) * buckets(PAIR_TREES, BUCKET_STAGES);
+    if (u == action_unit(PAIR_TREES)) return ACTIONS;
+    if (u == ctr_unit(PAIR_TREES)) return 2 * ACTIONS;
+    return OVF_ENTRIES;
+  endfunction
+
+  always_comb begin
+    for (int u = 0; u < PAIR_UNITS; u++) begin
+      pair_acc_ready[u] = clear_done && !pair_busy[u];
+      pair_ret[u]       = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < PAIR_UNITS; u++) begin
+        pair_keyed[u] = u == PAIR_TREES || u == action_unit(PAIR_TREES) ||
+            u == ctr_unit(PAIR_TREES);
+        pair_busy[u] = 1'b0;
+        pair_report_due[u] = 1'b0;
+        pair_reports[u] = 0;
+      end
+      pair_report_wait = 0;
+      pair_ret_valid <= '0;
+    end else begin
+      // Reports, each within a bounded wait
+      if (pair_done_valid) begin
+        int unsigned u;
+        u = 32'(pair_done.unit);
+        check(u < PAIR_UNITS && pair_report_due[u], $sformatf(
+              "pair: report of unit %0d, which returned none", u));
+        if (u < PAIR_UNITS) begin
+          if (cycle - pair_returned_at[u] > pair_report_wait)
+            pair_report_wait = cycle - pair_returned_at[u];
+          pair_report_due[u] = 1'b0;
+          pair_reports[u]++;
+        end
+      end
+      check(pair_acc_cancel == '0, "pair: cancel without a host operation");
+
+      // Accept, read in the next free cycle, return
+      for (int u = 0; u < PAIR_UNITS; u++) begin
+        if (pair_acc_valid[u]) begin
+          check(!pair_busy[u] && pair_acc_op.scrub, $sformatf(
+                "pair: unit %0d took an operation while busy or not a scrub", u));
+          pair_busy[u] = 1'b1;
+          pair_due[u]  = cycle + 1;
+          if (pair_keyed[u]) while (pair_due[u] % KEY_PERIOD != KEY_PERIOD - 1) pair_due[u]++;
+        end
+      end
+      for (int u = 0; u < PAIR_UNITS; u++) begin
+        if (pair_ret_valid[u]) begin
+          pair_busy[u] = 1'b0;
+          pair_report_due[u] = 1'b1;
+          pair_returned_at[u] = cycle;
+        end
+        pair_ret_valid[u] <= pair_busy[u] && !pair_ret_valid[u] && pair_due[u] == cycle;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -503,6 +686,36 @@ module cla_ecc_tb #(
           "pass took %0d cycles with keys in 119 of 120, bound %0d", pass_cycles[$], bound));
   endtask
 
+  // The real cla_gen between the scrubber and the units, with the keyed
+  // units free once in 120 cycles: every unit keeps moving, a keyed one by
+  // about one word a key gap, and no report waits longer than one turn
+  task automatic test_gen_keys();
+    longint run;
+    int unsigned reports_before[PAIR_UNITS];
+    run = 240 * KEY_PERIOD;
+    pair_enable = 1'b1;
+    wait_cycles(2 * KEY_PERIOD);
+    foreach (reports_before[u]) reports_before[u] = pair_reports[u];
+    wait_cycles(run);
+    for (int u = 0; u < PAIR_UNITS; u++) begin
+      int unsigned moved;
+      int unsigned floor;
+      moved = pair_reports[u] - reports_before[u];
+      floor = pair_keyed[u] ? run / KEY_PERIOD * 3 / 4 : run / (4 * PAIR_UNITS);
+      // A unit that has walked all its words waits for the pass to end
+      check(moved >= floor || pair_reports[u] >= pair_words(u), $sformatf(
+            "pair: unit %0d scrubbed %0d words in %0d cycles, floor %0d", u, moved, run, floor));
+      $display("MEASURE ecc_gen_keys_unit_%0d_words %0d", u, moved);
+    end
+    for (int u = 0; u < PAIR_UNITS; u++) begin
+      if (pair_report_due[u] && cycle - pair_returned_at[u] > pair_report_wait)
+        pair_report_wait = cycle - pair_returned_at[u];
+    end
+    $display("MEASURE ecc_gen_keys_report_wait_max %0d", pair_report_wait);
+    check(pair_report_wait <= PAIR_UNITS + 2, $sformatf(
+          "pair: a scrub report waited %0d cycles, %0d units", pair_report_wait, PAIR_UNITS));
+  endtask
+
   initial begin
     string name;
     int unsigned seed;
@@ -529,6 +742,7 @@ module cla_ecc_tb #(
     min_spacing = 1000000;
     build_lists();
     enable = 1'b0;
+    pair_enable = 1'b0;
     interval = '0;
     clear_done = 1'b0;
     rst_n = 1'b0;
@@ -548,6 +762,7 @@ module cla_ecc_tb #(
       "ecc_interval": test_interval();
       "ecc_reset": test_reset();
       "ecc_pass_time": test_pass_time();
+      "ecc_gen_keys": test_gen_keys();
       default: begin
         if (name.substr(0, 7) == "ecc_walk") test_walk();
         else $fatal(1, "unknown test %s", name);

@@ -254,6 +254,7 @@ module cla_gen_tb #(
   report_t reports[NUM_UNITS];
   int unsigned scrubs_issued;
   int unsigned scrubs_reported;
+  int last_reported;  // -1 after reset
   int unsigned scrubs_cancelled;
   int unsigned scrubs_while_interlocked;
   int unsigned same_cycle_returns;
@@ -412,6 +413,7 @@ module cla_gen_tb #(
     next_key_id = 0;
     next_lk_id = 0;
     ring_gen = 1'b0;
+    last_reported = -1;
     for (int u = 0; u < NUM_UNITS; u++) begin
       unit_models[u].busy = 1'b0;
       unit_models[u].applied = 1'b0;
@@ -605,7 +607,8 @@ module cla_gen_tb #(
     return !passing_cycle;
   endfunction
 
-  // Scrub reports: each return reaches the scrubber once, lowest unit first
+  // Scrub reports: each return reaches the scrubber once, in turn from the
+  // unit after the last one reported
   task automatic sample_scrub_reports();
     int unsigned returning;
     returning = 0;
@@ -617,10 +620,11 @@ module cla_gen_tb #(
       if (u < NUM_UNITS && reports[u].pending) begin
         check(scrub_done == reports[u].record, $sformatf(
               "scrub report %h of unit %0d, expected %h", scrub_done, u, reports[u].record));
-        for (int v = 0; v < int'(u); v++) begin
+        for (int v = (last_reported + 1) % NUM_UNITS; v != int'(u); v = (v + 1) % NUM_UNITS) begin
           check(!reports[v].pending || reports[v].since > cycle - 2, $sformatf(
                 "unit %0d reported ahead of unit %0d", u, v));
         end
+        last_reported = int'(u);
         reports[u].pending = 1'b0;
         scrub_unit_busy[u] = 1'b0;
         scrubs_reported++;
