@@ -57,34 +57,55 @@ The summary gives two worst setup slacks, and they measure different things.
 Results
 -------
 
-The figures below are from one run of ``make synth`` on the RTL of this
-release, with the overflow bank, the counters and the scrubber in place.
+The figures below are from the last run of ``make synth`` on the default
+build, with the overflow bank, the counters and the scrubber in place and
+the overflow-bank compare described below. That run's tree held an earlier
+form of ``cla_gen``, whose later changes (the counter read's side path and
+the scrub report order) were not synthesized. Every other RTL file matched
+this release.
 
 =========================================  ====================
 Figure                                     Value
 =========================================  ====================
-Cells                                      1,131,083
-Registers                                  193,357
-Area                                       1,091,983 um\ :sup:`2`
-Worst setup slack, layout estimate         +5 ps
-Worst setup slack, ideal clock             -63.8 ps
-Total negative slack, ideal clock          -903.5 ps
-Failing endpoints, ideal clock             44
+Cells                                      1,142,028
+Registers                                  193,368
+Area                                       1,093,209 um\ :sup:`2`
+Worst setup slack, layout estimate         +12 ps
+Worst setup slack, ideal clock             -40.8 ps
+Total negative slack, ideal clock          -514.3 ps
+Failing endpoints, ideal clock             46
 =========================================  ====================
 
-The layout estimate meets the clock, so ``make synth`` passes. With ideal
-clocks and no buffer repair, 44 endpoints of one group still miss it.
+The layout estimate meets the clock, so ``make synth`` passes. In the run
+before (attempt 3 below, -63.8 ps), with ideal clocks and no buffer repair,
+44 endpoints of one group missed it,
+all bits of ``best_r`` in pair 104 of the overflow bank, from the rule id of
+entry 208. Synthesis had built the compare of the two records as a ripple
+chain of some 15 gates (about 860 ps), and the select reached 45 loads
+through one small inverter (about 340 ps).
 
-* Overflow bank (-63.8 ps, then -22.7 ps and less). All 44 endpoints are
-  bits of ``best_r`` in pair 104 of the bank, from the rule id of entry 208.
-  Synthesis built the compare of the two records as a ripple chain of some
-  15 gates (about 860 ps), and the select that it drives reaches 45 loads
-  through one small inverter (about 340 ps). A compare built as a tree of
-  halves, as in the tree levels, and a copy of the select per half of the
-  record would each recover more than the miss.
+The overflow bank now compares the high half (``prio``) and the low half
+(``rule_id``) of the two records in parallel, each as a prefix tree like the
+endpoint compares of the tree levels, and the hit flags join only in the last
+gates of the select. The tie rule is unchanged. A second run of ``make synth``
+with this change puts the overflow bank at +209.6 ps, and its worst path is
+now the entry's first compare cycle (``slot_word_r`` to ``candidate_r``), so
+no ``best_r`` path is within 209 ps of the clock. We did not copy the select
+per part of the record. In a synthesis of one pair on its own, the copies
+were merged into one net and the cell count did not change.
 
-Every other group meets the clock. The worst slack of each register group,
-with ideal clocks:
+That run (layout estimate +12 ps, 1,142,028 cells) misses with ideal clocks
+at 46 endpoints in two other units, -40.8 ps at worst:
+
+* Command engine (-40.8 ps, 8 endpoints). ``hdr_r`` of the executor to
+  ``entry_page_next_r`` of the completion unit.
+* Tree (-7.4 ps, 38 endpoints). ``clear_cs_r`` of level 11 to the
+  write data of the base RAM macros of other levels (36), and ``acc_table_r``
+  to ``acc_data_b_r`` of the tree (2, -3.6 ps).
+
+In the first run every other group met the clock. The worst slack of each
+register group, with ideal clocks, is from the first run, except the
+overflow bank row, which is from the second:
 
 =========================================  =========  ============================================================
 Group                                      Slack      Worst path
@@ -103,7 +124,7 @@ Command engine, any                        +107.7 ps  ``slot_r`` to ``entry_cpl_
 Key extractor                              +671.8 ps  ``in_offset_r`` to ``window_r``
 Generation unit                            +407.9 ps  ``live_r`` to ``queue_r``
 Resolver                                   +54.0 ps   ``i_res_tready`` to the result FIFO count
-Overflow bank                              -63.8 ps   rule id of an entry to ``best_r`` of its pair
+Overflow bank                              +209.6 ps  ``slot_word_r`` of an entry to its ``candidate_r``
 Counters                                   +213.3 ps  ``s2_syndrome_low_r`` to ``s3_byte_carry_r``
 Scrubber                                   +144.6 ps  ``o_scrub_done`` of the generation unit to ``word_r``
 Register block                             +150.8 ps  error log count to the log RAM
@@ -189,7 +210,8 @@ Layout estimate                            +10 ps       +7 ps        +1 ps      
 Attempt 1 held the register block counts and read select, the one-hot read
 address of the flop form and the two compares per depth. Attempt 2 added the
 depth classes and the one-hot read row of the macro form. Attempt 3 added the
-low base bits of cycle 1 and is the RTL of this release. From attempt 3 on,
+low base bits of cycle 1. The overflow-bank compare came after it and is
+described under Results. From attempt 3 on,
 the cycle 1 group also ends at the one-hot base syndrome halves and at the
 two new registers, and its worst path now ends at ``sum_leaf_low_r``.
 

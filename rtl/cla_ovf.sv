@@ -88,12 +88,49 @@ module cla_ovf
     logic [SYNDROME_W-1:0] syndrome;
   } fault_t;
 
-  // Lowest {prio, rule_id} with a hit, the first winning a tie
-  function automatic candidate_t best_of_2(input candidate_t first, input candidate_t second);
-    if ({!first.hit, first.prio, first.rule_id} <= {!second.hit, second.prio, second.rule_id}) begin
-      return first;
+  localparam int unsigned ORDER_W = PRIO_W + RULE_ID_W;
+  localparam int unsigned HALF_W = ORDER_W / 2;
+
+  // Greater-than over a parallel prefix of per-bit flags, so the depth grows
+  // with log2 of the width. Synthesis turned a plain compare into a ripple
+  // chain that missed the clock.
+  function automatic logic greater(input logic [HALF_W-1:0] a, input logic [HALF_W-1:0] b);
+    logic [HALF_W-1:0] gt;
+    logic [HALF_W-1:0] eq;
+    gt = a & ~b;
+    eq = ~(a ^ b);
+    for (int span = 1; span < int'(HALF_W); span *= 2) begin
+      for (int i = 0; i + span < int'(HALF_W); i += 2 * span) begin
+        gt[i] = gt[i+span] || (eq[i+span] && gt[i]);
+        eq[i] = eq[i+span] && eq[i];
+      end
     end
-    return second;
+    return gt[0];
+  endfunction
+
+  // The first wins with the lowest {prio, rule_id} among hits and on a tie.
+  // Both halves compare at once and combine at the end, where the late hit
+  // flags join.
+  function automatic logic first_wins(input logic first_hit, input logic [ORDER_W-1:0] first_order,
+                                      input logic second_hit,
+                                      input logic [ORDER_W-1:0] second_order);
+    logic high_greater;
+    logic high_equal;
+    logic low_greater;
+    logic order_greater;
+    high_greater  = greater(first_order[ORDER_W-1-:HALF_W], second_order[ORDER_W-1-:HALF_W]);
+    high_equal    = first_order[ORDER_W-1-:HALF_W] == second_order[ORDER_W-1-:HALF_W];
+    low_greater   = greater(first_order[HALF_W-1:0], second_order[HALF_W-1:0]);
+    order_greater = high_greater || (high_equal && low_greater);
+    return (first_hit && !second_hit) || (first_hit == second_hit && !order_greater);
+  endfunction
+
+  function automatic candidate_t best_of_2(input candidate_t first, input candidate_t second);
+    logic [ORDER_W-1:0] first_order;
+    logic [ORDER_W-1:0] second_order;
+    first_order  = {first.prio, first.rule_id};
+    second_order = {second.prio, second.rule_id};
+    return first_wins(first.hit, first_order, second.hit, second_order) ? first : second;
   endfunction
 
   // The flags gather over both, the index and syndrome come from one
