@@ -445,10 +445,14 @@ Builds in CI
 ------------
 
 ``.ci/run`` runs the whole list on the default build and a reduced list on
-each other build. The two other shipped builds run the short list, the
-tests whose outcome depends on depth, tree count or key layout, and the unit
-tests that take their parameters. The corner builds run the short list and
-those unit tests. The other builds run ``throughput_200k`` with 20,000 keys
+three others. The build of 20 levels and the largest corner build (``ipv6``,
+eight trees, 20 levels, 16 stages) run the short list, the tests whose
+outcome depends on depth, tree count or key layout, and the unit tests that
+take their parameters. The two other corner builds run the short list and
+those unit tests. The ``ipv6`` build of eight trees at the default depths is
+linted and read by synthesis lint but not simulated in CI, because the
+largest corner build has its layout and tree count at the largest depths.
+The other builds run ``throughput_200k`` with 20,000 keys
 (``+KEYS=20000``) where the default build runs 200,000, because the
 pipeline reaches its steady state within a few hundred keys.
 
@@ -464,13 +468,14 @@ Build                                  List
 ipv4, 4 trees, 12 levels, 8 stages     Whole list
 ipv4, 1 tree, 20 levels, 16 stages     Short list, the shipped-build list below
                                        and unit tests
-ipv6, 8 trees, 12 levels, 8 stages     Short list, the shipped-build list below
-                                       and unit tests
+ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
+                                       lint only)
 min, 1 tree, 4 levels, 2 stages,       Short list but ``ovf_directed`` (its tree
 no overflow bank                       rules need four bucket stages), and unit
                                        tests
 ipv4, 8 trees, 512 overflow entries    Short list and unit tests
-ipv6, 8 trees, 20 levels, 16 stages    Short list and unit tests
+ipv6, 8 trees, 20 levels, 16 stages    Short list, the shipped-build list below
+                                       and unit tests
 =====================================  ==========================================
 
 The short list is ``four_rule``, ``random_lookup``, ``builder_update``,
