@@ -24,11 +24,40 @@ def row_words(test):
     return words + test["plusargs"]
 
 
-def verdict(record, text, timeout):
+# A stream past this size keeps only its head and tail in the test's log. A
+# failing mutant can print an assertion failure every cycle, gigabytes in all.
+STREAM_KEEP = 32 * 1024 * 1024
+
+
+def read_stream(path):
+    """The stream's text, cut in the middle when it is long, and its first
+    error line, found by reading the whole stream line by line."""
+    size = path.stat().st_size
+    first_error = None
+    with path.open("r", encoding="utf-8", errors="replace") as stream:
+        for line in stream:
+            if ERROR_RE.match(line):
+                first_error = line.rstrip("\n")
+                break
+    with path.open("rb") as stream:
+        if size <= 2 * STREAM_KEEP:
+            text = stream.read().decode("utf-8", errors="replace")
+        else:
+            head = stream.read(STREAM_KEEP).decode("utf-8", errors="replace")
+            stream.seek(size - STREAM_KEEP)
+            tail = stream.read().decode("utf-8", errors="replace")
+            text = (head + f"\n[{size - 2 * STREAM_KEEP} bytes of this stream left out]\n"
+                    + tail)
+    return text, first_error
+
+
+def verdict(record, text, timeout, first_error=None):
     if record is None:
         return "fail no record from the batch"
     if record == "V EXIT status=0":
         bad = [line for line in text.splitlines() if ERROR_RE.match(line)]
+        if first_error is not None:
+            bad.insert(0, first_error)
         return f"fail exit 0 but the log has {bad[0]!r}" if bad else "pass"
     if record == "V NONE timeout":
         return f"fail timed out after {timeout} s"
@@ -102,13 +131,16 @@ def main():
     for index, test in enumerate(tests):
         row = batch / "rows" / str(index)
         text = ""
+        first_error = None
         for stream in ("stdout", "stderr"):
             path = row / stream
             if path.exists():
-                text += path.read_text(encoding="utf-8", errors="replace")
+                part, error = read_stream(path)
+                text += part
+                first_error = first_error or error
         header = f"$ {args.poppy} sim --threads 1 {' '.join(row_words(test))}\n"
         Path(test["log"]).write_text(header + text, encoding="utf-8")
-        result = verdict(records.get(index), text, args.timeout)
+        result = verdict(records.get(index), text, args.timeout, first_error)
         Path(test["result"]).write_text(result + "\n", encoding="utf-8")
         seconds = row_seconds(row)
         if seconds is not None and "seconds" in test:
