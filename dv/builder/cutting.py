@@ -82,11 +82,12 @@ class Leaf:
 
 
 class Tree:
-    def __init__(self, root, rules, pushed, failed):
+    def __init__(self, root, rules, pushed, failed, hidden=None):
         self.root = root            # Internal, Leaf or None
         self.rules = rules          # rule numbers held by this tree
         self.pushed = pushed        # rule numbers left for the next tree
         self.failed = failed        # rule numbers that fit nowhere (last tree)
+        self.hidden = hidden or {}  # hiding rule number -> rule numbers it hid
 
     def walk(self):
         """Internal nodes and leaves, parents first."""
@@ -117,17 +118,20 @@ class TreeBuilder:
     (None keeps every rule, as the last tree must). max_hops is the number of
     internal levels on any path. fields masks the fields the tree may cut.
     With straddle set, a chosen cut that runs through more than that share
-    of the node's rules is dropped while another chosen cut stays. Without
-    shadow, rules hidden behind a covering rule stay in the node, which a
-    table that will see deletes needs. With futile, a node whose cuts leave
-    one child with all its rules keeps the best ones and pushes the rest.
+    of the node's rules is dropped while another chosen cut stays. With
+    shadow, a rule whose part inside a node's box lies inside a better rule
+    is dropped from the node, and the pair is kept in `hidden` of the tree.
+    With futile, a node whose cuts leave one child with all its rules keeps
+    the best ones and pushes the rest.
     """
 
     def __init__(self, space, bucket_stages, max_hops, dup_limit=None, max_cuts=3,
                  max_nodes=1 << 30, leaf_limit=None, fields=None, straddle=None, shadow=True,
-                 futile=False):
+                 futile=False, compact=True, pairwise=1024):
         self.space = space
         self.shadow = shadow
+        self.compact = compact
+        self.pairwise = pairwise
         self.futile = futile
         self.fields = None if fields is None else np.asarray(fields, dtype=bool)
         self.straddle = straddle
@@ -142,7 +146,7 @@ class TreeBuilder:
         space = self.space
         count = space.lo.shape[1]
         self.pushed = np.zeros(count, dtype=bool)
-        self.pinned = np.zeros(count, dtype=bool)
+        self.hidden = {}
         self.copies = np.zeros(count, dtype=np.int64)
         self.failed = []
         members = np.asarray(members, dtype=np.int64)
@@ -165,7 +169,7 @@ class TreeBuilder:
         failed = np.array(sorted(set(self.failed)), dtype=np.int64)
         kept = np.setdiff1d(kept, failed)
         pushed = members[self.pushed[members]]
-        return Tree(tree_root, kept, pushed, failed)
+        return Tree(tree_root, kept, pushed, failed, self.hidden)
 
     # One node
 
@@ -174,37 +178,73 @@ class TreeBuilder:
         hi = np.minimum(self.space.hi[:, rules], work.hi[:, None])
         return lo, hi
 
-    def _shadow(self, work, rules, lo, hi):
-        """Drop rules behind the best rule that covers the whole box."""
-        cover = np.all((lo == work.lo[:, None]) & (hi == work.hi[:, None])
-                       & self.space.exact[:, rules], axis=0)
-        if cover.any():
-            first = int(np.argmax(cover))
-            if first + 1 < rules.size:
-                self.copies[rules[first + 1:]] -= 1
-                self.pinned[rules[first]] = True
-                return rules[:first + 1], lo[:, :first + 1], hi[:, :first + 1]
-        return rules, lo, hi
+    def _hide(self, box_lo, box_hi, rules, lo, hi):
+        """Rules of the box that a better rule covers inside the box, as a
+        mask. They never win a key that reaches the box, wherever the better
+        rule is placed, because the forest returns the best rule over every
+        tree and the bank. Only a rule that is exact in every field can
+        hide, since a value-mask field is held as its widest range."""
+        count = rules.size
+        hidden = np.zeros(count, dtype=bool)
+        if count < 2:
+            return hidden, None
+        exact = np.all(self.space.exact[:, rules], axis=0)
+
+        # A rule over the whole box hides every rule behind it
+        whole = exact & np.all((lo == box_lo[:, None]) & (hi == box_hi[:, None]), axis=0)
+        first = int(np.argmax(whole)) if whole.any() else count
+        hidden[first + 1:] = True
+        by = np.full(count, first, dtype=np.int64)
+        live = min(first + 1, count)
+        if live < 2 or live > self.pairwise:
+            return hidden, by
+
+        # Pairs, better rule first (rules are in rank order)
+        cover = np.triu(np.ones((live, live), dtype=bool), 1) & exact[:live, None]
+        for f in range(lo.shape[0]):
+            cover &= (lo[f, :live, None] <= lo[f, None, :live])
+            cover &= (hi[f, :live, None] >= hi[f, None, :live])
+        some = cover.any(axis=0)
+        hidden[:live] |= some
+        by[:live] = np.where(some, np.argmax(cover, axis=0), by[:live])
+        return hidden, by
+
+    def _note(self, rules, hidden, by):
+        if not hidden.any():
+            return
+        for r, q in zip(rules[hidden], rules[by[hidden]]):
+            self.hidden.setdefault(int(q), set()).add(int(r))
+
+    def _drop_hidden(self, box_lo, box_hi, rules, lo, hi):
+        hidden, by = self._hide(box_lo, box_hi, rules, lo, hi)
+        if not hidden.any():
+            return rules, lo, hi
+        self._note(rules, hidden, by)
+        self.copies[rules[hidden]] -= 1
+        keep = ~hidden
+        return rules[keep], lo[:, keep], hi[:, keep]
 
     def _overflow(self, work, rules):
         """Keep the best rules that fit a leaf and push the rest."""
-        pinned = self.pinned[rules]
-        keep_count = self.stages - int(pinned.sum())
-        others = rules[~pinned]
-        kept = np.concatenate([rules[pinned], others[:max(keep_count, 0)]])
-        spill = others[max(keep_count, 0):]
-        if self.dup_limit is None or keep_count < 0:
+        kept, spill = rules[:self.stages], rules[self.stages:]
+        if self.dup_limit is None:
             self.failed.extend(int(r) for r in spill)
         self.pushed[spill] = True
-        work.leaf = kept[np.argsort(self.space.rank[kept], kind="stable")]
+        work.leaf = kept
         return []
 
     def _split(self, work):
         space = self.space
         rules = work.rules[~self.pushed[work.rules]]
+
+        # Region compaction: the box shrinks to the bounding box of its
+        # rules, so no cut is spent on empty space
+        if self.compact and rules.size:
+            work.lo = np.maximum(work.lo, space.lo[:, rules].min(axis=1))
+            work.hi = np.minimum(work.hi, space.hi[:, rules].max(axis=1))
         lo, hi = self._clip(work, rules)
         if self.shadow:
-            rules, lo, hi = self._shadow(work, rules, lo, hi)
+            rules, lo, hi = self._drop_hidden(work.lo, work.hi, rules, lo, hi)
         if rules.size <= self.leaf_limit or (rules.size <= self.stages
                                                and work.hop >= self.max_hops):
             work.leaf = rules
@@ -255,9 +295,30 @@ class TreeBuilder:
         left = [lo[f] <= j for f, j in cuts]
         right = [hi[f] > j for f, j in cuts]
         members = np.ones((1 << len(cuts), rules.size), dtype=bool)
+        boxes = []
         for n in range(1 << len(cuts)):
-            for c in range(len(cuts)):
-                members[n] &= right[c] if (n >> c) & 1 else left[c]
+            box_lo, box_hi = work.lo.copy(), work.hi.copy()
+            for c, (f, j) in enumerate(cuts):
+                if (n >> c) & 1:
+                    members[n] &= right[c]
+                    box_lo[f] = j + 1
+                else:
+                    members[n] &= left[c]
+                    box_hi[f] = j
+            boxes.append((box_lo, box_hi))
+
+        # Rules hidden in a child count no copy there, so they neither push
+        # a rule up nor make a cut look futile
+        if self.shadow:
+            for n, (box_lo, box_hi) in enumerate(boxes):
+                inside = np.flatnonzero(members[n])
+                if inside.size < 2:
+                    continue
+                child_lo = np.maximum(lo[:, inside], box_lo[:, None])
+                child_hi = np.minimum(hi[:, inside], box_hi[:, None])
+                hidden, by = self._hide(box_lo, box_hi, rules[inside], child_lo, child_hi)
+                self._note(rules[inside], hidden, by)
+                members[n, inside[hidden]] = False
         # A cut that leaves some child with every rule of the node cannot
         # separate them further down either, and each level it adds copies
         # them again. With futile set we stop there as if at the last level.
@@ -266,7 +327,7 @@ class TreeBuilder:
         per_rule = members.sum(axis=0)
         copies = self.copies[rules] - 1 + per_rule
         if self.dup_limit is not None:
-            push = (copies > self.dup_limit) & ~self.pinned[rules]
+            push = copies > self.dup_limit
             if push.any():
                 self.pushed[rules[push]] = True
                 members[:, push] = False
@@ -280,13 +341,7 @@ class TreeBuilder:
             if subset.size == 0:
                 work.children.append(None)
                 continue
-            box_lo, box_hi = work.lo.copy(), work.hi.copy()
-            for c, (f, j) in enumerate(cuts):
-                if (n >> c) & 1:
-                    box_lo[f] = j + 1
-                else:
-                    box_hi[f] = j
-            child = _Work(box_lo, box_hi, subset, work.hop + 1)
+            child = _Work(boxes[n][0], boxes[n][1], subset, work.hop + 1)
             work.children.append(child)
             out.append(child)
         return out

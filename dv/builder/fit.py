@@ -10,7 +10,7 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from forest import Forest, FitError
-from generate import rule_set, keys
+from generate import rule_set, keys, corner_keys
 from layout import LAYOUTS, Geometry
 from cases import check_epochs
 from descriptors import Descriptor
@@ -24,14 +24,18 @@ TARGETS = [  # style, rules, bytes-per-rule limit (None: must fit only)
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--keys", type=int, default=2000)
+    parser.add_argument("--keys", type=int, default=20000)
     parser.add_argument("--trace", action="store_true")
+    parser.add_argument("--table", choices=[style for style, _, _ in TARGETS],
+                        help="fit one table only")
     args = parser.parse_args()
 
     layout = LAYOUTS["ipv4"]
     geometry = Geometry(layout, 4, 12, 8)
     failed = 0
     for style, count, limit in TARGETS:
+        if args.table not in (None, style):
+            continue
         ruleset = rule_set(layout, style, count, args.seed)
         start = time.time()
         try:
@@ -55,15 +59,19 @@ def main():
               f"{time.time() - start:.0f} s")
         print(f"  words: {words}")
 
-        # The fitted table must also look up right
+        # The fitted table must also look up right, half of the keys at
+        # rule corners, where hidden rules and cut points meet
         descs = forest.descriptors(1) + [Descriptor("COMMIT")]
-        sample = keys(layout, ruleset.rules, args.keys, args.seed)
+        sample = corner_keys(layout, ruleset.rules, args.keys // 2, args.seed)
+        sample += keys(layout, ruleset.rules, args.keys - len(sample), args.seed)
+        start = time.time()
         try:
-            check_epochs(geometry, descs, [(ruleset, forest.actions)], sample)
+            checked = check_epochs(geometry, descs, [(ruleset, forest.actions)], sample)
         except Exception as err:
             print(f"  FAIL, lookups: {err}")
             failed += 1
             continue
+        print(f"  {checked} lookups equal the linear search, {time.time() - start:.0f} s")
         if limit is not None and per_rule > limit:
             print(f"  FAIL, above {limit} bytes per rule")
             failed += 1

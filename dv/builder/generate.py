@@ -194,3 +194,19 @@ def keys(layout, rules, count, seed):
             key = tuple(key)
         out.append(key)
     return out
+
+
+def corner_keys(layout, rules, count, seed):
+    """Keys at a corner of a random rule: every field at the rule's low or
+    high end or just outside it."""
+    rng = random.Random(f"corners:{layout.name}:{count}:{seed}")
+    out = []
+    for _ in range(count):
+        rule = rng.choice(rules)
+        key = []
+        for fld, operands in zip(layout.fields, rule.fields):
+            low, high = field_interval(fld, operands)
+            value = rng.choice([low, high, low - 1, high + 1])
+            key.append(min(max(value, 0), fld.max))
+        out.append(tuple(key))
+    return out

@@ -14,18 +14,23 @@ from forest import Forest, Options
 from generate import rule_set, keys
 from layout import LAYOUTS, Geometry
 from make_cases import host_rule, wildcard
-from rules import Rule
+from layout import RANGE
+from rules import Rule, RuleSet
 from update import Table
 from walker import Walker, TableError
 
 IPV4 = LAYOUTS["ipv4"]
 
 
-def run_steps(test, geometry, initial, steps, key_count=300, seed=1):
+def run_steps(test, geometry, initial, steps, key_count=300, seed=1, aim=(), watch=None):
     """Loads the table, applies the steps as transactions and checks every
-    epoch and, at the end, both generations against the linear search."""
+    epoch and, at the end, both generations against the linear search.
+    Keys aim at the changed rules and at the rules in `aim` as well.
+    watch(step, table) is called after every COMMIT."""
     table = Table(geometry)
     table.load(initial)
+    if watch is not None:
+        watch(-1, table)
     epochs = [(table.commit(), dict(table.actions))]
     outcomes, changed = [], []
     for step in steps:
@@ -37,7 +42,10 @@ def run_steps(test, geometry, initial, steps, key_count=300, seed=1):
                 changed.append(table.rules[item])
                 table.delete(item)
         epochs.append((table.commit(), dict(table.actions)))
+        if watch is not None:
+            watch(len(epochs) - 2, table)
     descs = table.take()
+    changed += list(aim)
     sample = keys(geometry.layout, changed, key_count // 2, seed)
     sample += keys(geometry.layout, [r for e in epochs for r in e[0].rules], key_count // 2,
                    seed + 1)
@@ -178,6 +186,67 @@ class UpdateTest(unittest.TestCase):
         _, outcomes, descs = run_steps(self, geometry, initial, steps)
         self.assertIn("rebuild", [kind for kind, _ in outcomes])
         self.assertFalse(any(d.op == "OVF_WR" for d in descs))
+
+    def hiding_table(self):
+        """A generated table with a better rule over 10.9.0.0/16 (any port)
+        that hides rules inside it, and a worse rule on port 80 of any
+        address, hidden only where it crosses the /16."""
+        layout = IPV4
+        initial = rule_set(layout, "fw", 150, 21)
+        fields = [(0, f.max) if f.match == RANGE else (0, 0) for f in layout.fields]
+        dest = layout.index("DA")
+        hider = list(fields)
+        hider[dest] = (0x0A090000, 16)
+        rules = [Rule(9000, 0, hider, "DENY")]
+        for n in range(6):
+            inner = list(fields)
+            inner[dest] = (0x0A090000 + 256 * n + 7, 32)
+            rules.append(Rule(9001 + n, 500 + n, inner, "PERMIT"))
+        wide = list(fields)
+        wide[layout.index("DP")] = (80, 80)
+        rules.append(Rule(9010, 600, wide, "LOG"))
+        return RuleSet(layout, initial.rules + rules, dict(initial.actions)), rules
+
+    def check_hidden(self, table, hider, hidden):
+        pairs = table.hidden.get(hider, set())
+        for rule_id in hidden:
+            self.assertIn(rule_id, {r for _, r in pairs})
+        stored = {r for state in table.trees for stages in state.buckets.values()
+                  for r in stages}
+        for rule_id in hidden:
+            self.assertNotIn(rule_id, stored)
+
+    def test_hidden_rule_deleted_first(self):
+        initial, extra = self.hiding_table()
+        geometry = Geometry(IPV4, 2, 12, 8)
+        ids = [r.rule_id for r in extra]
+        seen = []
+
+        def watch(step, table):
+            if step == -1:
+                self.check_hidden(table, 9000, ids[1:7])
+            seen.append(set(table.rules))
+
+        steps = [[("delete", 9001)], [("delete", 9000)], [("delete", 9002)]]
+        run_steps(self, geometry, initial, steps, key_count=1200, aim=extra, watch=watch)
+        self.assertNotIn(9000, seen[-1])
+
+    def test_hiding_rule_deleted_first(self):
+        initial, extra = self.hiding_table()
+        ids = [r.rule_id for r in extra]
+        for geometry in (Geometry(IPV4, 2, 12, 8), Geometry(IPV4, 1, 20, 16, None, 256)):
+            with self.subTest(trees=geometry.num_trees):
+                tables = []
+
+                def watch(step, table):
+                    if step == -1:
+                        self.check_hidden(table, 9000, ids[1:7])
+                    tables.append(table)
+
+                steps = [[("delete", 9000)], [("delete", 9003)],
+                         [("insert", Rule(9000, 0, extra[0].fields, "DENY"))], [("delete", 9000)]]
+                run_steps(self, geometry, initial, steps, key_count=1200, aim=extra,
+                          watch=watch)
 
     def test_bad_update_is_caught(self):
         initial = rule_set(IPV4, "acl", 80, 16)

@@ -113,6 +113,7 @@ class Table:
         self.records = {}           # name -> 64-bit record
         self.trees = [TreeState(geometry, 0) for _ in range(geometry.num_trees)]
         self.bank = [None] * geometry.ovf_entries
+        self.hidden = {}            # hiding rule id -> {(tree, hidden rule id)}
         self.largeness = []
         self.out = []
         self._begin()
@@ -211,9 +212,11 @@ class Table:
     # Loading
 
     def load(self, ruleset, options=None):
-        """Builds the whole table into region 0 of every tree and the bank,
-        without shadowing so that deletes never uncover a missing rule."""
-        options = options or Options(shadow=False)
+        """Builds the whole table into region 0 of every tree and the bank.
+        Rules that the build left out of a node because a better rule hides
+        them there are noted with the hiding rule, so that its delete can
+        put them back."""
+        options = options or Options()
         geo = self.geo.with_region(0)
         forest = Forest(ruleset, geo, options)
         self.actions = dict(forest.actions)
@@ -224,6 +227,7 @@ class Table:
             self.rules[rule.rule_id] = rule
         for build in forest.trees:
             self._import(build.number, build.tree, build.placement, build.buckets, numbers)
+            self._note_hidden(build.number, build.tree, numbers)
         for index, number in forest.bank_entries().items():
             self.bank[index] = numbers[number].rule_id
         for fid in forest.major[:2]:
@@ -233,6 +237,11 @@ class Table:
         for desc in forest.descriptors(self.next_gen):
             self._emit(desc.op, desc.args)
         return forest
+
+    def _note_hidden(self, t, tree, numbers):
+        for hider, hidden in tree.hidden.items():
+            pairs = self.hidden.setdefault(numbers[hider].rule_id, set())
+            pairs.update((t, numbers[r].rule_id) for r in hidden)
 
     def _import(self, t, tree, placement, buckets, numbers):
         state = self.trees[t]
@@ -285,23 +294,46 @@ class Table:
 
     def delete(self, rule_id):
         """Hides the rule in the next generation. Its slots and bank entry are
-        given back after the old generation has been brought up to date."""
+        given back after the old generation has been brought up to date.
+        Rules that it hid in some node become reachable there and are put
+        back into their trees."""
         if rule_id not in self.rules:
             raise UpdateError(f"rule {rule_id} is not in the table")
         del self.rules[rule_id]
-        for t, state in enumerate(self.trees):
-            state.rules.discard(rule_id)
-            for bucket, stages in state.buckets.items():
-                for s, rule in enumerate(stages):
-                    if rule == rule_id:
-                        stages[s] = DYING
-                        self.dirty_buckets.add((t, bucket))
-            for leaf in self._leaves(state.root):
-                leaf.rules.discard(rule_id)
+        for t in range(len(self.trees)):
+            self._withdraw(t, rule_id)
         for index, rule in enumerate(self.bank):
             if rule == rule_id:
                 self.bank[index] = DYING
                 self.dirty_bank.add(index)
+        for t, hidden in sorted(self.hidden.pop(rule_id, ())):
+            if hidden in self.rules and hidden in self.trees[t].rules:
+                self._uncover(t, self.rules[hidden])
+
+    def _withdraw(self, t, rule_id):
+        """Takes the rule out of every leaf and stage of tree t."""
+        state = self.trees[t]
+        state.rules.discard(rule_id)
+        for bucket, stages in state.buckets.items():
+            for s, rule in enumerate(stages):
+                if rule == rule_id:
+                    stages[s] = DYING
+                    self.dirty_buckets.add((t, bucket))
+        for leaf in self._leaves(state.root):
+            leaf.rules.discard(rule_id)
+
+    def _uncover(self, t, rule):
+        """Puts a rule whose hiding rule is gone into every leaf of tree t
+        that it reaches, splitting leaves as an insert does. When the tree
+        has no room, the rule leaves the tree and is placed as a new one."""
+        saved = self._save(t)
+        try:
+            self._insert_tree(t, rule, self._reach(t, rule))
+            return
+        except NoRoom:
+            self._restore(saved)
+        self._withdraw(t, rule.rule_id)
+        self._place(rule)
 
     def _leaves(self, node):
         if node is None:
@@ -319,6 +351,9 @@ class Table:
             raise UpdateError(f"rule {rule.rule_id} is already in the table")
         self.rules[rule.rule_id] = rule
         self._action(rule)
+        return self._place(rule)
+
+    def _place(self, rule):
         last = self.geo.num_trees - 1
         for t in range(last if self._wide(rule) else 0, self.geo.num_trees):
             reached = self._reach(t, rule)
@@ -755,8 +790,8 @@ class Table:
         self.rebuilt.add(t)
         geo = self.geo.with_region(region)
         space = RankSpace(self.layout, members)
-        tree = TreeBuilder(space, self.geo.bucket_stages, self.geo.node_stages,
-                           shadow=False).build(np.arange(len(members)))
+        tree = TreeBuilder(space, self.geo.bucket_stages, self.geo.node_stages).build(
+            np.arange(len(members)))
         if len(tree.failed) and len(tree.failed) > self.geo.ovf_entries:
             raise UpdateError(f"tree {t}: {len(tree.failed)} rules fit no leaf after a rebuild")
         try:
@@ -785,6 +820,9 @@ class Table:
         self.dirty_leaves = {k: v for k, v in self.dirty_leaves.items() if v[0] != t}
         self.dirty_buckets = {(u, b) for u, b in self.dirty_buckets if u != t}
         self._import(t, tree, placement, buckets, members)
+        for pairs in self.hidden.values():
+            pairs -= {pair for pair in pairs if pair[0] == t}
+        self._note_hidden(t, tree, members)
         for bucket in buckets:
             for stage, number in enumerate(bucket.rules):
                 self._emit("RULE_WR", {"tree": t, "stage": stage, "bucket": bucket.index,
