@@ -132,6 +132,7 @@ class TreeBuilder:
         self.shadow = shadow
         self.compact = compact
         self.pairwise = pairwise
+        self._upper = np.zeros((0, 0), dtype=bool)
         self.futile = futile
         self.fields = None if fields is None else np.asarray(fields, dtype=bool)
         self.straddle = straddle
@@ -200,10 +201,12 @@ class TreeBuilder:
             return hidden, by
 
         # Pairs, better rule first (rules are in rank order)
-        cover = np.triu(np.ones((live, live), dtype=bool), 1) & exact[:live, None]
-        for f in range(lo.shape[0]):
-            cover &= (lo[f, :live, None] <= lo[f, None, :live])
-            cover &= (hi[f, :live, None] >= hi[f, None, :live])
+        if self._upper.shape[0] < live:
+            self._upper = np.triu(np.ones((live, live), dtype=bool), 1)
+        low, high = lo[:, :live], hi[:, :live]
+        cover = np.all((low[:, :, None] <= low[:, None, :]) & (high[:, :, None] >= high[:, None, :]),
+                       axis=0)
+        cover &= self._upper[:live, :live] & exact[:live, None]
         some = cover.any(axis=0)
         hidden[:live] |= some
         by[:live] = np.where(some, np.argmax(cover, axis=0), by[:live])

@@ -34,6 +34,7 @@ class Options:
     attempts: int = 6
     straddle: float = 0.1
     last_limits: tuple = (None, 256, 128, 64, 16, 4)
+    last_steps: int = 3
     shadow: bool = True
     bank_first: float = 0.75
     futile: bool = True
@@ -317,40 +318,61 @@ class Forest:
     def _fit_last(self, number, members, banked=0):
         """The last tree takes every rule it is given. It first tries without
         push-up, then with falling duplication limits, until what it pushes
-        up fits the overflow bank."""
+        up fits the overflow bank. Between the first limit that fits and
+        the one above it that did not, a few more limits are tried, so the
+        tree copies rules up to the memory it has left rather than sending
+        them to the bank."""
+        room = self.geo.bank_span()[1] - banked
+        above = None
+        for limit in self.options.last_limits:
+            result, spill = self._last_once(number, members, limit, room)
+            if result is None or len(spill) > room:
+                above = limit
+                continue
+            if limit is None or not len(spill):
+                return result, spill
+            low, high = limit, above if above is not None else 4 * limit
+            for _ in range(self.options.last_steps):
+                middle = (low + high) // 2
+                if middle in (low, high):
+                    break
+                again, more = self._last_once(number, members, middle, room)
+                if again is not None and len(more) <= len(spill):
+                    result, spill, low = again, more, middle
+                else:
+                    high = middle
+            return result, spill
+        raise FitError(f"tree {number}: the last tree does not fit ({self._why})")
+
+    def _last_once(self, number, members, limit, room):
         geo, opts = self.geo, self.options
         node_cap = sum(geo.level_span(level)[1] for level in range(geo.node_stages))
         bucket_start, bucket_cap = geo.bucket_span()
-        room = geo.bank_span()[1] - banked
-        for limit in opts.last_limits:
-            builder = TreeBuilder(self.space, geo.bucket_stages, geo.node_stages, limit,
-                                  max_nodes=(node_cap + geo.leaf_span()[1]) * 5 // 4,
-                                  leaf_limit=opts.leaf_limit or None, straddle=opts.straddle,
-                                  shadow=opts.shadow, futile=opts.futile)
-            try:
-                tree = builder.build(members)
-                use, result = self._try_tree(number, tree, bucket_start, bucket_cap)
-            except CapacityError as err:
-                self._why = str(err)
-                use, result = 2.0, None
-            spill = members[:0]
-            if result is not None:
-                spill = np.union1d(result.tree.pushed, result.tree.failed).astype(np.int64)
-                if len(spill) > room:
-                    self._why = f"{len(spill)} rules left for {room} overflow entries"
-            if self.trace:
-                print(f"tree {number} (last): {len(members)} rules, limit {limit}, "
-                      f"use {use:.3f}, {len(spill)} to the bank, "
-                      f"{'fits' if result is not None and len(spill) <= room else self._why}",
-                      flush=True)
-            if result is not None and len(spill) <= room:
-                return result, spill
-            if result is not None:
-                held = len(members) - len(spill)
-                if self.partial is None or held > self.partial[2]:
-                    self.partial = (result, list(self.early) + [int(r) for r in spill[:room]],
-                                    held)
-        raise FitError(f"tree {number}: the last tree does not fit ({self._why})")
+        builder = TreeBuilder(self.space, geo.bucket_stages, geo.node_stages, limit,
+                              max_nodes=(node_cap + geo.leaf_span()[1]) * 5 // 4,
+                              leaf_limit=opts.leaf_limit or None, straddle=opts.straddle,
+                              shadow=opts.shadow, futile=opts.futile)
+        try:
+            tree = builder.build(members)
+            use, result = self._try_tree(number, tree, bucket_start, bucket_cap)
+        except CapacityError as err:
+            self._why = str(err)
+            use, result = 2.0, None
+        spill = members[:0]
+        if result is not None:
+            spill = np.union1d(result.tree.pushed, result.tree.failed).astype(np.int64)
+            if len(spill) > room:
+                self._why = f"{len(spill)} rules left for {room} overflow entries"
+        if self.trace:
+            print(f"tree {number} (last): {len(members)} rules, limit {limit}, "
+                  f"use {use:.3f}, {len(spill)} to the bank, "
+                  f"{'fits' if result is not None and len(spill) <= room else self._why}",
+                  flush=True)
+        if result is not None and len(spill) > room:
+            held = len(members) - len(spill)
+            if self.partial is None or held > self.partial[2]:
+                self.partial = (result, list(self.early) + [int(r) for r in spill[:room]], held)
+        return result, spill
 
     # Memory use
 

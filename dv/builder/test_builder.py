@@ -187,6 +187,36 @@ class LookupTest(unittest.TestCase):
         forest = run_lookups(self, ruleset, Geometry(IPV4, 4, 12, 8), key_count=2000)
         self.assertGreater(sum(len(t.tree.rules) for t in forest.trees), 0)
 
+    def test_hiding(self):
+        # Rule 1 covers rules 2 and 3 and hides them. Rule 4 holds flags
+        # 0x02/0x12, whose range runs from 0x02 to 0xef, over rule 5
+        # (flags 0x12), which it must not hide because it does not match it.
+        text = [(1, "10.9.0.0/16", "*", "DENY"), (2, "10.9.1.0/24", "*", "PERMIT"),
+                (3, "10.9.1.7/32", "*", "DENY"), (4, "10.8.0.0/16", "0x02/0x12", "DENY"),
+                (5, "10.8.0.0/16", "0x12/0xff", "PERMIT"), (6, "*", "*", "PERMIT")]
+        rules = []
+        for number, da, flags, act in text:
+            values = ["*", da, "*", "*", "*", flags]
+            rules.append(Rule(number, number, [parse_field(f, v)
+                                               for f, v in zip(IPV4.fields, values)], act))
+        ruleset = RuleSet(IPV4, rules, {"DENY": 0xd1, "PERMIT": 0xa2})
+        geometry = Geometry(IPV4, 1, 12, 2)
+        forest = Forest(ruleset, geometry)
+        stored = {rules[r].rule_id for t in forest.trees for b in t.buckets for r in b.rules}
+        self.assertNotIn(2, stored)
+        self.assertNotIn(3, stored)
+        self.assertIn(5, stored)
+        walker = Walker(geometry)
+        walker.apply_all(encode_all(IPV4, forest.descriptors(1) + [Descriptor("COMMIT")]))
+        deny, permit = forest.actions["DENY"], forest.actions["PERMIT"]
+        packets = [((1, 0x0A090107, 6, 1, 80, 0), (1, deny)),
+                   ((1, 0x0A080107, 6, 1, 80, 0x12), (5, permit)),
+                   ((1, 0x0A080107, 6, 1, 80, 0x02), (4, deny)),
+                   ((1, 0x0B080107, 6, 1, 80, 0x02), (6, permit))]
+        for key, want in packets:
+            self.assertEqual(walker.lookup(key), want)
+        run_lookups(self, ruleset, geometry)
+
     def test_mismatch_is_caught(self):
         ruleset = rule_set(IPV4, "acl", 200, 4)
         geometry = Geometry(IPV4, 2, 12, 8)
