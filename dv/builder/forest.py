@@ -37,7 +37,7 @@ class Options:
     last_steps: int = 3
     shadow: bool = True
     bank_first: float = 0.75
-    futile: bool = True
+    futile: bool = False
 
 
 class TreeBuild:
