@@ -113,21 +113,48 @@ def wildcard_case(args, geometry):
     raise CaseError("wildcard_push: no table puts the wildcard beside a depth-one leaf")
 
 
+def hiding_rules(layout, rules, first_id):
+    """A rule at priority 0 with the addresses of a rule of the table and any
+    value elsewhere, which hides that rule, and a rule behind both with the
+    same addresses and port 443. Returns the two new rules and the ids of
+    the two hidden ones. Sharing their addresses keeps the three in one
+    tree."""
+    middle = rules[len(rules) // 2]
+    wide = [(0, f.max) if f.match == RANGE else (0, 0) for f in layout.fields]
+    for name in ("SA", "DA"):
+        if name in layout.names:
+            wide[layout.index(name)] = middle.fields[layout.index(name)]
+    behind = list(wide)
+    behind[layout.index("DP")] = (443, 443)
+    hider = Rule(first_id, 0, wide, "LOG")
+    worst = max(rule.prio for rule in rules) + 1
+    extra = Rule(first_id + 1, worst, behind, "DENY")
+    return [hider, extra], [middle.rule_id, extra.rule_id]
+
+
 def insert_delete_case(args, geometry):
     """Inserts and deletes interleaved over six transactions, deleting rules
-    of the load and rules inserted earlier."""
+    of the load and rules inserted earlier. A rule ahead of the load hides
+    two rules. One of them is deleted in the second transaction, the hiding
+    rule in the third, which puts the other back, and that one in the
+    fifth."""
     layout = geometry.layout
     for count, style in ((80, "fw"), (40, "fw"), (20, "acl"), (10, "acl"), (4, "host")):
         rng = random.Random(f"insert_delete:{args.seed}:{count}")
         initial = rule_set(layout, "acl", count, args.seed + 5)
+        added, hidden = hiding_rules(layout, initial.rules, 4998)
+        hider = added[0]
+        initial = RuleSet(layout, initial.rules + added, initial.actions)
+        planned = {1: hidden[:1], 2: [hider.rule_id], 4: hidden[1:]}
         if style == "host":
             fresh = [host_rule(layout, 0, n) for n in range(12)]
         else:
             fresh = rule_set(layout, style, 6 * max(2, count // 10), args.seed + 6).rules
-        live = [r.rule_id for r in initial.rules]
+        live = [r.rule_id for r in initial.rules
+                if r.rule_id != hider.rule_id and r.rule_id not in hidden]
         steps, next_id = [], 5000
-        for _ in range(6):
-            step = []
+        for number in range(6):
+            step = [("delete", rule_id) for rule_id in planned.get(number, [])]
             for k in range(max(2, count // 10)):
                 template = fresh.pop()
                 step.append(("insert", Rule(next_id, rng.randint(1, 2 * count),
@@ -141,14 +168,16 @@ def insert_delete_case(args, geometry):
         try:
             _, outcomes, checked, written = write_update_case(
                 args.out, "insert_delete", geometry, initial, steps, args.keys, args.seed,
-                [f"{count} ACL-style rules, then six transactions of interleaved",
-                 f"inserts ({style} rules) and deletes, one COMMIT each."])
+                [f"{count} ACL-style rules, a rule ahead of them that hides one of them and",
+                 "one more, then six transactions of interleaved inserts",
+                 f"({style} rules) and deletes, one COMMIT each. The second deletes a hidden",
+                 "rule, the third the hiding rule and the fifth the other hidden rule."])
         except (FitError, UpdateError) as err:
             failure = err
             continue
         banked = sum(1 for kind, _ in outcomes if kind != "tree")
-        print(f"insert_delete: {count} rules, {written} descriptors, {checked} lookups checked, "
-              f"{banked} inserts to the bank or a rebuild")
+        print(f"insert_delete: {count} rules and 2 hidden, {written} descriptors, {checked} "
+              f"lookups checked, {banked} inserts to the bank or a rebuild")
         return
     raise failure
 
