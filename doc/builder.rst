@@ -58,16 +58,46 @@ fanout keeps the tree within ``NODE_STAGES`` and keeps the deep level
 memories from overflowing, and bucket merge takes back most of the copies
 they make between sibling leaves.
 
-Before a node is cut, the rules behind the best rule that covers its whole
-box are dropped from it, because they can never win there. The covering rule
-is then pinned to the tree, so push-up cannot take it away from the rules it
-hides.
+Before its cuts are chosen, a node's box shrinks to the bounding box of its
+rules, so that no cut is spent on empty space. Keys that reach the empty part
+of the old box match no rule of the node and find a miss in this tree, as
+they would anyway.
 
-A cut that leaves one child with every rule of the node separates nothing,
-and rules that share a point cannot be separated further down either, while
-every extra level copies them again. Such a node is treated as if it were at
-the last level: it becomes a leaf with the best ``BUCKET_STAGES`` rules and
-pushes the rest up.
+Rules that can never win inside the box are then dropped from the node. A
+rule is hidden when its part inside the box lies inside a better rule (one
+with a lower priority number, or the same number and a lower rule id). The
+simplest case is a rule that covers the whole box, which hides every rule
+behind it. For example, in a box of ``DA=10.9.0.0/16``, the rule
+``DA=10.9.0.0/16 DP=*`` at priority 5 hides ``SA=* DA=10.9.1.0/24 DP=80`` at
+priority 40, and a rule ``DP=80`` over any address is hidden there as well,
+though it still lands in the leaves outside the /16. Stacks of wide rules
+over one point lose most of their depth this way, since near the point only
+the best of them is left.
+
+The hiding rule does not have to sit in the same node or even the same tree.
+A key in the box that matches the hidden rule also matches the hiding one,
+so the best rule for that key is never the hidden one, and the forest
+returns the best rule over every tree and the bank. All that is needed is
+that every rule is placed somewhere, which a build that fits guarantees. We
+therefore do not pin the hiding rule, and push-up may still send it to a
+later tree or the bank. Only a rule that is exact in every field can hide,
+because a value-mask field whose mask is not a run of high bits is held as
+its widest range (flags ``0x02/0x12`` spans ``0x02`` to ``0xef`` but does
+not match ``0x12``). Each node checks the whole-box case for all its rules
+and every pair of rules when it has at most 1,024 of them, which leaves the
+roots of the large trees to the whole-box case. The same test runs on every
+child of a cut before the copies are counted, so hidden copies never push a
+rule up. The build keeps, per tree, the hiding rule of every hidden one for
+the incremental updates below.
+
+A cut may leave one child with every rule of the node, even after the rules
+hidden in that child are dropped. The child's box is still smaller, so the
+next cut can hide more of its rules, and for stacks of wide rules that is
+what empties the deep nodes. The forest therefore cuts on. The tree builder
+can instead treat such a node as if it were at the last level (a leaf with
+the best ``BUCKET_STAGES`` rules, the rest pushed up), which earlier builds
+did. On the firewall-style table that used more slots and placed no more
+rules.
 
 Rules to trees
 --------------
@@ -129,10 +159,13 @@ raises its limit fourfold.
 The last tree first takes all its rules without push-up. If that does not
 fit its memories, it is built again with duplication limits of 256, 128,
 64, 16 and 4, and what it pushes up (or cannot fit into a leaf at the last
-level) goes to the overflow bank, as long as the bank has room for it. When even
-that fails, the whole forest is built again with limits of 32 and then 256
-for the trees before the last. With ``OVF_ENTRIES = 0`` the last tree must
-hold everything.
+level) goes to the overflow bank, as long as the bank has room for it. Once
+a limit fits, up to three more limits are tried by halving the gap to the
+limit above it that did not, and the one that sends the fewest rules to the
+bank is kept. The last tree so copies rules up to the memory it has left
+instead of pushing them on. When even that fails, the whole forest is built
+again with limits of 32 and then 256 for the trees before the last. With
+``OVF_ENTRIES = 0`` the last tree must hold everything.
 
 A tree's slice of filler starts at 80% of its slots and grows or shrinks with
 the tree's use of merged buckets, leaves and node words, so a tree whose
@@ -180,9 +213,9 @@ Incremental updates
 ``update.py`` keeps a host image of a loaded table: every tree's nodes and
 leaves with their word positions, each merged bucket stage by stage, the
 bank, and the free words of each tree's half of the memories. A table meant
-for updates is loaded whole into the lower half of every tree and built
-without the shadowing of covering rules, because deleting a covering rule
-would otherwise uncover rules that are missing from the leaves below it.
+for updates is loaded whole into the lower half of every tree. It is built
+with hidden rules dropped like any other, and the image keeps, for every
+hiding rule, the trees and rules it hid.
 
 Changes are grouped into transactions. Inside one, every new shared word
 goes where the running generation ``C`` cannot reach it, and the bases,
@@ -235,6 +268,16 @@ entry's visibility bit. The slots and the entry become free after the
 that moved to another bucket keeps its rule until that rule is deleted or
 the tree is rebuilt.
 
+Deleting a hiding rule makes the rules it hid reachable again, in the same
+transaction. Each such rule that is still in the table goes back into every
+leaf of its tree that it reaches, by the insert path above, so full leaves
+are split into new subtrees in free words and the parent's base for ``N``
+is swapped. If its tree has no room, the rule is taken out of that tree and
+placed as a new rule (a later tree, the bank, or a rebuild of the last
+tree). Deleting a hidden rule needs nothing more than any delete. A rebuilt
+tree is built with hidden rules dropped and replaces the tree's record of
+them.
+
 Checking a build
 ----------------
 
@@ -258,7 +301,10 @@ four-rule table), the text form and rule file round trips, the three example
 packets of the four-rule table, the walker against the linear search for
 every layout and for builds with 1 and 8 trees, 4 and 20 levels and 2 and 16
 bucket stages, double-buffered updates, and that a corrupted leaf and an
-overlapping region are caught.
+overlapping region are caught. A six-rule table checks hiding by hand: a /16
+rule hides the two rules inside it, which get no slot, and a rule with flags
+``0x02/0x12`` must not hide a rule with flags ``0x12``. That test fails when
+a worse rule may hide a better one or when a value-mask rule may hide.
 
 ``dv/builder/test_update.py`` checks the walker's bank rules (range, flags,
 live generation, a content write to a visible entry, the tree winning an
@@ -269,8 +315,12 @@ on builds of 1 tree with 4 levels, 2 stages and no bank, 8 trees with 512
 entries, 1 tree with 20 levels and 16 stages, and 2 trees with 6 levels, 4
 stages and 8 entries; deleting every rule and filling again; a full-wildcard
 rule going to the last tree; the bank filling and the last tree being
-rebuilt, also with no bank at all; and a stream whose old generation was
-never brought up to date, which must fail.
+rebuilt, also with no bank at all; a generated table with a /16 rule that
+hides six rules inside it, with the hidden rule deleted before the hiding
+one and the other way round (on 2 trees with 12 levels and 8 stages, and on
+1 tree with 20 levels and 16 stages); and a stream whose old generation was
+never brought up to date, which must fail. The hiding cases fail when the
+hidden rules are not put back after the delete.
 
 Cases
 -----
@@ -293,7 +343,10 @@ Case                Contents
                     rule that lands in the last tree, among others in a
                     leaf that hangs from the root, then more rules and the
                     wildcard's delete, one transaction each
-``insert_delete``   Six transactions of interleaved inserts and deletes
+``insert_delete``   A load with a rule that hides two others, then six
+                    transactions of interleaved inserts and deletes. The
+                    second deletes one hidden rule, the third the hiding
+                    rule, which puts the other back, and the fifth that one
 ``bank_rebuild``    /32 destinations counting up until the bank is full and
                     the last tree is rebuilt and swapped, then inserts and
                     deletes on the rebuilt table
@@ -310,51 +363,44 @@ Fit
 
 ``dv/builder/fit.py`` builds a 32K-rule ACL-style table and a 16K-rule
 firewall-style table (seed 1) for the default build (``ipv4``, 4 trees, 12
-levels, 8 bucket stages) and prints bytes per rule. It counts every occupied
-word at its stored width with check bits: node content 139 bits, child base
-37 bits per generation (both counted), leaf 39 bits, slot 248 bits and
-visibility 13 bits per generation (both counted). The ACL-style table must
-stay within 64 bytes per rule and both tables must fit, and the script exits
-with status 1 otherwise.
+levels, 8 bucket stages, 256 overflow entries) and prints bytes per rule,
+slots per rule, the rules of every tree and of the bank. It counts every
+occupied word at its stored width with check bits: node content 139 bits,
+child base 37 bits per generation (both counted), leaf 39 bits, slot 248
+bits and visibility 13 bits per generation (both counted). Every table is
+then loaded into the walker and looked up with 20,000 keys against the
+linear search, half of them at rule corners (every field at a rule's low or
+high end or just outside it) and half from the usual key generator. The
+script exits with status 1 when a table does not fit, a lookup differs, or
+the ACL-style table needs more than 64 bytes per rule. ``--table`` fits one
+of the two tables only.
 
-The figures below are from ``build/venv/bin/python dv/builder/fit.py``
-(seed 1), which exits with status 1 because the firewall-style table does
-not fit. It takes about two and a half minutes of processor time.
+The figures below are from ``make test TESTS=builder_fit`` on the default
+build, which passes. The test takes about four and a half minutes of
+processor time, most of it in the lookups.
 
-=================  ============  ==============  ============================
-Table              Bytes/rule    Slots per rule  Result
-=================  ============  ==============  ============================
-ACL-style, 32,768  51.8          1.43            Fits, 2,000 lookups checked
-Firewall, 16,384   not reached                   16,133 rules placed
-=================  ============  ==============  ============================
+=================  ==========  ==========  =========================  ======
+Table              Bytes per   Slots per   Rules in trees 0 to 3      Bank
+                   rule        rule
+=================  ==========  ==========  =========================  ======
+ACL-style, 32,768  50.5        1.39        8,933, 8,612, 11,142,      0
+                                           4,081
+Firewall, 16,384   63.9        1.64        7,742, 7,191, 714, 492     245
+=================  ==========  ==========  =========================  ======
 
-The ACL-style table holds 8,933, 8,807, 11,189 and 3,839 rules in trees 0 to
-3 and none in the bank (46,832 slots, 5,375 nodes and 16,708 leaves in all).
-The margin is small: tree 1 is within a few buckets of full, and the last
-tree holds the rules wide in both addresses (a wildcard source with a /16
-destination, for example), which are copied into many leaves of the narrow
-rules beside them.
+The ACL-style table uses 45,655 slots, 5,274 nodes and 16,668 leaves, and
+the firewall-style table 26,796 slots, 5,170 nodes and 12,334 leaves.
 
 The firewall-style table has 1,341 rules wide in both addresses, and they
 stack up to about 40 deep over single points, against ``BUCKET_STAGES``
-slots per leaf and tree. Trees 0 and 1 take about 7,300 and 7,700 rules, the
-narrow rules and those wide in one address. Two approaches were tried on
-the rest:
-
-* Taking the rules that stack deepest to the bank before any tree is built.
-  This moved up to 192 rules to the bank, but the last tree still needed
-  more than 15,350 nodes and leaves for the remaining 858 rules under every
-  duplication limit.
-* Adding the group 4 tree that cuts only ports and protocol, with the rule
-  that a cut separating nothing ends the node. The group 4 tree is given
-  850 to 970 rules and keeps about 540 of them at under half of its
-  memory, and the last tree gets about 720 rules, mostly wildcard sources
-  with a /16 to /23 destination over any port (and the mirror image). At a
-  duplication limit of 128 it fits its memories but pushes 417 rules up,
-  against the 166 entries that the first step leaves in the bank.
-
-The best attempt places 16,133 of the 16,384 rules: 7,255, 7,785, 535 and
-302 in trees 0 to 3 and 256 in the bank, on 31,087 slots, 5,807 nodes and
-15,261 leaves. The other 251 rules do not fit, so the fit test is a known
-failure. Smaller builds fit: every build of the tests and cases above fits
-its few hundred rules.
+slots per leaf and tree. Before hidden rules were dropped, the best build
+placed 16,133 of its 16,384 rules: the last tree needed more than its
+15,350 nodes and leaves for fewer than 900 rules without push-up, and with
+push-up it left more rules than the bank could take. Dropping hidden rules
+at every node is what makes it fit, because near the stacked points only the
+best rule of each stack is left. Region compaction and the cuts that go on
+below a cut separating nothing take the slots down further. The margin is in
+the bank: 245 of the 256 overflow entries are in use, 90 taken before the
+trees are built and 155 pushed up by the last tree at a duplication limit of
+128. The higher limits tried (144 to 256) either overflow its deepest level
+memories or push up more rules.

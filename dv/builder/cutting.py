@@ -322,9 +322,8 @@ class TreeBuilder:
                 hidden, by = self._hide(box_lo, box_hi, rules[inside], child_lo, child_hi)
                 self._note(rules[inside], hidden, by)
                 members[n, inside[hidden]] = False
-        # A cut that leaves some child with every rule of the node cannot
-        # separate them further down either, and each level it adds copies
-        # them again. With futile set we stop there as if at the last level.
+        # With futile set, a cut that leaves some child with every rule ends
+        # the node as if at the last level
         if self.futile and members.all(axis=1).any():
             return self._overflow(work, rules)
         per_rule = members.sum(axis=0)
