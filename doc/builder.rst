@@ -353,10 +353,15 @@ Case                Contents
 ==================  ==========================================================
 
 The update cases replay through the ``builder_update`` test with
-``+CASE=<case>``. On the default build (``ipv4``, 4 trees, 12 levels, 8
-bucket stages) that test passed with ``insert_delete``, ``wildcard_push``
-and ``bank_rebuild``, the last both with a 256-entry bank and with none.
-The cases of the other builds have been checked by the walker only.
+``+CASE=<case>`` (tests ``builder_update`` and ``builder_update_seed43`` to
+``_seed45`` run ``update``, ``wildcard_push``, ``insert_delete`` and
+``bank_rebuild``). With ``make test``, all four passed on the default build
+(``ipv4``, 4 trees, 12 levels, 8 bucket stages, 256 overflow entries) and on
+``NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16``, as did ``random_lookup``,
+``random_lookup_seed2`` and ``random_lookup_seed41``. ``bank_rebuild`` also
+passed on the default build without a bank before hidden rules were
+dropped, and was not run that way since. The cases of the other builds have
+been checked by the walker only.
 
 Fit
 ---

@@ -93,6 +93,7 @@ class Walker:
             if write_a:
                 self._shared(("ovf", index))
                 self.ovf[index] = bits(data_a, 0, self.layout.slot_w)
+                self.ovf_visible.clear()
             if write_b:
                 self.ovf_vis[(gen, index)] = bits(data_b, 0, 1)
                 self.ovf_visible.pop(gen, None)
@@ -168,22 +169,31 @@ class Walker:
 
     # Lookup
 
-    def _slot_match(self, slot, key):
-        off = 0
-        for fld, value in zip(self.layout.fields, key):
+    def _slot_fields(self, slot):
+        out, off = [], 0
+        for fld in self.layout.fields:
             a = bits(slot, off, fld.width)
             b = bits(slot, off + fld.width, fld.b_width)
             off += fld.width + fld.b_width
-            if fld.match == PREFIX:
-                length = min(b, fld.width)
-                if (value >> (fld.width - length)) != (a >> (fld.width - length)):
+            out.append((fld.match, fld.width, a, b))
+        return out
+
+    @staticmethod
+    def _fields_match(fields, key):
+        for (match, width, a, b), value in zip(fields, key):
+            if match == PREFIX:
+                shift = width - min(b, width)
+                if (value >> shift) != (a >> shift):
                     return False
-            elif fld.match == RANGE:
+            elif match == RANGE:
                 if not a <= value <= b:
                     return False
             elif (value & b) != (a & b):
                 return False
         return True
+
+    def _slot_match(self, slot, key):
+        return self._fields_match(self._slot_fields(slot), key)
 
     def tree_lookup(self, tree, gen, key):
         """Best (prio, rule_id, action) of one tree, None for a tree miss."""
@@ -250,15 +260,22 @@ class Walker:
         """Best (prio, rule_id, action) of the overflow bank, None for a miss."""
         best = None
         off = self.layout.slot_match_w
+
+        # Visible valid entries of the generation, decoded once until the
+        # next overflow write
         if gen not in self.ovf_visible:
-            self.ovf_visible[gen] = sorted(index for (vis_gen, index), bit in self.ovf_vis.items()
-                                           if vis_gen == gen and bit)
-        for index in self.ovf_visible[gen]:
-            slot = self.ovf.get(index, 0)
-            if not bits(slot, off + 45, 1) or not self._slot_match(slot, key):
-                continue
-            cand = (bits(slot, off, 16), bits(slot, off + 16, 16), bits(slot, off + 32, 13))
-            if best is None or cand[:2] < best[:2]:
+            visible = sorted(index for (vis_gen, index), bit in self.ovf_vis.items()
+                             if vis_gen == gen and bit)
+            entries = []
+            for index in visible:
+                slot = self.ovf.get(index, 0)
+                if bits(slot, off + 45, 1):
+                    cand = (bits(slot, off, 16), bits(slot, off + 16, 16),
+                            bits(slot, off + 32, 13))
+                    entries.append((self._slot_fields(slot), cand))
+            self.ovf_visible[gen] = entries
+        for fields, cand in self.ovf_visible[gen]:
+            if (best is None or cand[:2] < best[:2]) and self._fields_match(fields, key):
                 best = cand
         return best
 
