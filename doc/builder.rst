@@ -381,8 +381,8 @@ the ACL-style table needs more than 64 bytes per rule. ``--table`` fits one
 of the two tables only.
 
 The figures below are from ``make test TESTS=builder_fit`` on the default
-build, which passes. The test takes about four and a half minutes of
-processor time, most of it in the lookups.
+build, which passes. It ran for about eight minutes on a busy machine,
+two thirds of that building the two tables and the rest in the lookups.
 
 =================  ==========  ==========  =========================  ======
 Table              Bytes per   Slots per   Rules in trees 0 to 3      Bank
