@@ -403,8 +403,9 @@ placed 16,133 of its 16,384 rules: the last tree needed more than its
 15,350 nodes and leaves for fewer than 900 rules without push-up, and with
 push-up it left more rules than the bank could take. Dropping hidden rules
 at every node is what makes it fit, because near the stacked points only the
-best rule of each stack is left. Region compaction and the cuts that go on
-below a cut separating nothing take the slots down further. The margin is in
+best rule of each stack is left. Cutting on below a cut that separates
+nothing took the slots down further. The effect of region compaction on its
+own was not measured. The margin is in
 the bank: 245 of the 256 overflow entries are in use, 90 taken before the
 trees are built and 155 pushed up by the last tree at a duplication limit of
 128. The higher limits tried (144 to 256) either overflow its deepest level
