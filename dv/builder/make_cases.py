@@ -80,6 +80,8 @@ def wildcard_case(args, geometry):
         for seed in range(args.seed, args.seed + 3):
             initial = rule_set(layout, "fw", count, seed)
             prio = initial.rules[len(initial.rules) // 2].prio if initial.rules else 10
+            # The service rules sit six below to a few above the wildcard
+            prio = max(prio, 6)
             rule = wildcard(layout, 9000, prio)
             extra = rule_set(layout, "acl", more, seed + 50).rules
             services = [("insert", service_rule(layout, 8000 + k, prio + k - 6, port))
