@@ -144,6 +144,7 @@ cases: venv
 	else \
 	  echo "FAIL cases $(BUILD_NAME) (log in $(CASE_DIR)/make_cases.log)"; \
 	  tail -5 $(CASE_DIR)/make_cases.log | sed 's/^/  /'; \
+	  touch $(CASE_DIR)/FAILED; \
 	fi
 
 test: venv cases
@@ -160,6 +161,9 @@ test: venv cases
 	  $(if $(SKIP_REPEATS),--default-build $(DEFAULT_BUILD_NAME) \
 	    --default-rtl rtl/cla_$(DEFAULT_PROFILE).f --default-rtl $(MACRO_F) \
 	    $(addprefix --default-param ,$(DEFAULT_PARAMS)))
+	@# The tests that need a missing case have failed on their own, but a
+	@# failed table build fails the target too
+	@test ! -f $(CASE_DIR)/FAILED
 
 # Synthesis lint: any finding fails
 
