@@ -83,6 +83,7 @@ task automatic test_ovf_directed();
   ovf_read_count();
   set_default_action('h1f1);
   check(BUCKET_STAGES >= 4, "ovf_directed needs four bucket stages");
+  check(ovf_count == 0 || ovf_count >= 10, "ovf_directed needs no bank or at least ten entries");
 
   // Tree rules in tree 0, generation 1
   rules.push_back(ovf_rule(10, 10, 100, 109, 'h110));
