@@ -161,6 +161,31 @@ test: venv cases
 	    --default-rtl rtl/cla_$(DEFAULT_PROFILE).f --default-rtl $(MACRO_F) \
 	    $(addprefix --default-param ,$(DEFAULT_PARAMS)))
 
+# Full-size tables, outside CI. The cases go to a folder of their own,
+# because the cases target clears CASE_DIR, and each test finds it through
+# +FULL_DIR.
+FULL_TEST_LIST    := dv/tests/tests_full.txt
+FULL_CASE_DIR     := build/cases-full/$(BUILD_NAME)
+FULL_TESTS         = $(shell awk '!/^[[:space:]]*\#/ && NF {print $$1}' $(FULL_TEST_LIST))
+FULL_TEST_TIMEOUT ?= 10800
+
+.PHONY: full-cases test-full
+
+full-cases: venv
+	@mkdir -p $(FULL_CASE_DIR)
+	@if $(PYTHON) dv/builder/full_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
+	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --ovf-entries $(OVF_ENTRIES) \
+	    --seed 1 --out $(FULL_CASE_DIR) > $(FULL_CASE_DIR)/full_cases.log 2>&1; then \
+	  echo "PASS full-cases $(BUILD_NAME)"; \
+	else \
+	  echo "FAIL full-cases $(BUILD_NAME) (log in $(FULL_CASE_DIR)/full_cases.log)"; \
+	  tail -5 $(FULL_CASE_DIR)/full_cases.log | sed 's/^/  /'; \
+	fi
+
+test-full: full-cases
+	@$(MAKE) --no-print-directory test TEST_LIST=$(FULL_TEST_LIST) TEST_TIMEOUT=$(FULL_TEST_TIMEOUT) \
+	  BUILD_PLUSARGS="$(foreach t,$(FULL_TESTS),$(t):+FULL_DIR=$(FULL_CASE_DIR))"
+
 # Synthesis lint: any finding fails
 
 elab:

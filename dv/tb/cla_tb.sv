@@ -866,6 +866,7 @@ module cla_tb
   `include "cla_tests_ovf.sv"
   `include "cla_tests_ecc.sv"
   `include "cla_tests_param.sv"
+  `include "cla_tests_full.sv"
 
   // ---------------------------------------------------------------------------
   // Dispatcher
@@ -901,7 +902,7 @@ module cla_tb
     selected = base_name(test_name);
     if (!top_test_known(selected) && !host_test_known(selected) && !ctr_test_known(selected) &&
         !ovf_test_known(selected) && !param_test_known(selected) &&
-        !ecc_test_known(selected)) begin
+        !ecc_test_known(selected) && !full_test_known(selected)) begin
       $display("TEST %s FAILED unknown test name", test_name);
       $fatal(1, "unknown test");
     end
