@@ -228,12 +228,14 @@ def full_case(args, geometry, style, count):
     table = WholeTable(geometry)
     table.load_forest(forest, ruleset, placed)
     epochs = [(table.commit(), dict(table.actions))]
+    first_commit = next(k for k, d in enumerate(table.out) if d.op == "COMMIT")
     load_count = len(table.out)
     update_epochs, changed, inserts, deletes, kinds = transactions(
         table, style, args.updates, args.per_commit, args.seed, pinned_ids, layout)
     epochs += update_epochs
     descs = table.take()
-    print(f"{name}: {load_count} descriptors to the first COMMIT, {len(descs)} in all, "
+    print(f"{name}: {first_commit + 1} descriptors to the first COMMIT, {load_count} with the "
+          f"copies to the other generation, {len(descs)} in all, "
           f"{inserts} inserts ({kinds}), {deletes} deletes in {len(update_epochs)} COMMITs",
           flush=True)
 
@@ -241,7 +243,6 @@ def full_case(args, geometry, style, count):
     # against every epoch and both generations at the end
     placed_rules = epochs[0][0].rules
     load_keys = key_mix(layout, placed_rules, args.keys, args.seed)
-    first_commit = next(k for k, d in enumerate(descs) if d.op == "COMMIT")
     checked = check_epochs(geometry, descs[:first_commit + 1], epochs[:1], load_keys)
     all_rules = {r.rule_id: r for ruleset_e, _ in epochs for r in ruleset_e.rules}
     update_keys = key_mix(layout, changed, args.update_keys // 2, args.seed + 1)
