@@ -1,16 +1,5 @@
 // Full-size tables through the command ring, included by cla_tb
 
-// Wall-clock seconds since boot, or -1 where the host has no /proc/uptime
-function automatic real full_wall();
-  int fd;
-  real seconds;
-  fd = $fopen("/proc/uptime", "r");
-  if (fd == 0) return -1.0;
-  if ($fscanf(fd, "%f", seconds) != 1) seconds = -1.0;
-  $fclose(fd);
-  return seconds;
-endfunction
-
 function automatic bit full_read_ids(string path, ref int ids[$]);
   int fd;
   int id;
@@ -35,11 +24,10 @@ function automatic void full_push_range(key_item_t keys[$], int first, int last)
   for (int i = first; i < last && i < keys.size(); i++) u_parser.push(keys[i]);
 endfunction
 
-function automatic void full_phase(string name, string what, longint cycles, real wall_start);
-  real wall;
-  wall = full_wall();
-  $display("%s: %s, %0d cycles, %0.0f s since the start, %0d results checked, %0d errors",
-           name, what, cycles, wall < 0 || wall_start < 0 ? -1.0 : wall - wall_start,
+// The simulator may replay a run from the start and compare its output, so
+// the phases print cycles only and make test-full reports the wall time
+function automatic void full_phase(string name, string what, longint cycles);
+  $display("%s: %s, %0d cycles, %0d results checked, %0d errors", name, what, cycles,
            sb.result_checks, sb.errors);
 endfunction
 
@@ -65,10 +53,8 @@ task automatic test_full_table();
   int commits;
   int chunk;
   int next_key;
-  real wall_start;
   longint phase_start;
 
-  wall_start = full_wall();
   if (!$value$plusargs("FULL_DIR=%s", dir)) begin
     check(1'b0, "no +FULL_DIR: make test-full writes the full-size cases");
     return;
@@ -126,7 +112,7 @@ task automatic test_full_table();
   for (int i = 0; i <= first_commit; i++) ring_submit(descs[i]);
   ring_wait_idle(64'd50_000_000);
   full_phase(name, $sformatf("load of %0d descriptors", first_commit + 1),
-             tb_env::cycle - phase_start, wall_start);
+             tb_env::cycle - phase_start);
 
   // Keys against the loaded table, then every counter reached
   u_parser.mode = u_parser.MODE_PATTERN;
@@ -135,10 +121,9 @@ task automatic test_full_table();
   phase_start = tb_env::cycle;
   push_keys(load_keys);
   wait_drain();
-  full_phase(name, $sformatf("%0d load keys", load_keys.size()), tb_env::cycle - phase_start,
-             wall_start);
+  full_phase(name, $sformatf("%0d load keys", load_keys.size()), tb_env::cycle - phase_start);
   counter_sums();
-  full_phase(name, "counter reads after the load keys", tb_env::cycle - phase_start, wall_start);
+  full_phase(name, "counter reads after the load keys", tb_env::cycle - phase_start);
   if (epoch_rules.size() < 2) return;
 
   // Update transactions with keys running, a share of the keys per COMMIT
@@ -165,7 +150,7 @@ task automatic test_full_table();
                                                  epoch_rules.size()));
   full_phase(name, $sformatf("%0d update descriptors and %0d COMMITs under %0d keys",
                              descs.size() - first_commit - 1, commits - 1, update_keys.size()),
-             tb_env::cycle - phase_start, wall_start);
+             tb_env::cycle - phase_start);
 endtask
 
 function automatic bit full_test_known(string name);
