@@ -171,15 +171,24 @@ FULL_TEST_TIMEOUT ?= 10800
 
 .PHONY: full-cases test-full
 
+# The two tables are built side by side, about 13 and 20 minutes
 full-cases: venv
 	@mkdir -p $(FULL_CASE_DIR)
-	@if $(PYTHON) dv/builder/full_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
+	@pids=""; \
+	for style in acl fw; do \
+	  $(PYTHON) dv/builder/full_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
 	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --ovf-entries $(OVF_ENTRIES) \
-	    --seed 1 --out $(FULL_CASE_DIR) > $(FULL_CASE_DIR)/full_cases.log 2>&1; then \
+	    --seed 1 --only $$style --out $(FULL_CASE_DIR) > $(FULL_CASE_DIR)/$$style.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	failed=""; \
+	set -- acl fw; \
+	for pid in $$pids; do wait $$pid || failed="$$failed $$1"; shift; done; \
+	if [ -z "$$failed" ]; then \
 	  echo "PASS full-cases $(BUILD_NAME)"; \
 	else \
-	  echo "FAIL full-cases $(BUILD_NAME) (log in $(FULL_CASE_DIR)/full_cases.log)"; \
-	  tail -5 $(FULL_CASE_DIR)/full_cases.log | sed 's/^/  /'; \
+	  echo "FAIL full-cases $(BUILD_NAME) ($${failed# }; logs in $(FULL_CASE_DIR))"; \
+	  for style in $$failed; do tail -5 $(FULL_CASE_DIR)/$$style.log | sed 's/^/  /'; done; \
 	fi
 
 test-full: full-cases
