@@ -165,6 +165,40 @@ test: venv cases
 	@# failed table build fails the target too
 	@test ! -f $(CASE_DIR)/FAILED
 
+# Full-size tables, outside CI. The cases go to a folder of their own,
+# because the cases target clears CASE_DIR, and each test finds it through
+# +FULL_DIR.
+FULL_TEST_LIST    := dv/tests/tests_full.txt
+FULL_CASE_DIR     := build/cases-full/$(BUILD_NAME)
+FULL_TESTS         = $(shell awk '!/^[[:space:]]*\#/ && NF {print $$1}' $(FULL_TEST_LIST))
+FULL_TEST_TIMEOUT ?= 10800
+
+.PHONY: full-cases test-full
+
+# The two tables are built side by side, about 13 and 20 minutes
+full-cases: venv
+	@mkdir -p $(FULL_CASE_DIR)
+	@pids=""; \
+	for style in acl fw; do \
+	  $(PYTHON) dv/builder/full_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
+	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --ovf-entries $(OVF_ENTRIES) \
+	    --seed 1 --only $$style --out $(FULL_CASE_DIR) > $(FULL_CASE_DIR)/$$style.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	failed=""; \
+	set -- acl fw; \
+	for pid in $$pids; do wait $$pid || failed="$$failed $$1"; shift; done; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS full-cases $(BUILD_NAME)"; \
+	else \
+	  echo "FAIL full-cases $(BUILD_NAME) ($${failed# }; logs in $(FULL_CASE_DIR))"; \
+	  for style in $$failed; do tail -5 $(FULL_CASE_DIR)/$$style.log | sed 's/^/  /'; done; \
+	fi
+
+test-full: full-cases
+	@$(MAKE) --no-print-directory test TEST_LIST=$(FULL_TEST_LIST) TEST_TIMEOUT=$(FULL_TEST_TIMEOUT) \
+	  BUILD_PLUSARGS="$(foreach t,$(FULL_TESTS),$(t):+FULL_DIR=$(FULL_CASE_DIR))"
+
 # Synthesis lint: any finding fails
 
 elab:
