@@ -253,15 +253,21 @@ coverage: venv cases
 
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 900
+FORMAL_TOP_TIMEOUT ?= 2400
 MUTANT_TABLE   := dv/mutants/mutants.txt
 MUTANT_DIR     := build/mutants/$(BUILD_NAME)
 MUTANT_TIMEOUT ?= 300
 
-.PHONY: formal mutants
+.PHONY: formal formal-top mutants
 
 formal:
 	@$(HOST_PYTHON) formal/run.py --out $(FORMAL_DIR) --jobs $(JOBS) \
 	  --timeout $(FORMAL_TIMEOUT) --driver "$(SIM_DRIVER_$(SIM))"
+
+# Proofs on the whole of cla_top, too long for make formal
+formal-top:
+	@$(HOST_PYTHON) formal/run.py --top --out $(FORMAL_DIR)/top --jobs $(JOBS) \
+	  --timeout $(FORMAL_TOP_TIMEOUT) --driver "$(SIM_DRIVER_$(SIM))"
 
 mutants: venv cases
 	@$(HOST_PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(TEST_LIST) \

@@ -30,6 +30,17 @@ PROPERTY_SETS = [
 
 SIM_CYCLES = 200000
 
+# Proofs on the whole of cla_top, run by --top alone, since they take far
+# longer than the sets above. Their SVA forms run bound into top-level tests
+# of the same build.
+TOP_SETS = [
+    ("top_order", "top.sby", "order"),
+    ("top_write", "top.sby", "write"),
+]
+TOP_PARAMS = ["NUM_TREES=1", "NODE_STAGES=4", "BUCKET_STAGES=2", "OVF_ENTRIES=2"]
+TOP_TESTS = [("backpressure", 5), ("reset_mid_traffic", 3), ("finding12_back_to_back_commit", 12),
+             ("host_write_rate", 29)]
+
 
 def task_option(sby_text, task, name):
     """Value of an [options] line that applies to the task, or None."""
@@ -125,29 +136,78 @@ def simulate(out, driver, timeout):
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
+def simulate_top(out, driver, timeout):
+    """Run top-level tests with the top-level checker bound into cla_top."""
+    work = out / "sim_top"
+    shutil.rmtree(work, ignore_errors=True)
+    (work / "logs").mkdir(parents=True)
+    manifest = [{
+        "name": name,
+        "top": "cla_tb",
+        "file_lists": ["rtl/cla_min.f", "rtl/macros.f", "dv/tb/cla_tb.f", "formal/top_sva.f"],
+        "params": TOP_PARAMS,
+        "seed": seed,
+        "plusargs": [f"+TEST={name}", f"+SEED={seed}"],
+        "log": str(work / "logs" / f"{name}.log"),
+        "result": str(work / "logs" / f"{name}.result"),
+    } for name, seed in TOP_TESTS]
+    manifest_path = work / "manifest.json"
+    manifest_path.write_text(json.dumps(manifest, indent=1) + "\n", encoding="utf-8")
+    if not driver.strip():
+        return [(name, False, "no simulator driver") for name, _ in TOP_TESTS]
+    command = shlex.split(driver) + [str(manifest_path), str(work / "batch"), "--jobs", "1",
+                                     "--timeout", str(timeout), "--build-timeout", str(timeout)]
+    with open(work / "driver.log", "w", encoding="utf-8") as handle:
+        try:
+            subprocess.call(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        except OSError as err:
+            return [(name, False, str(err)) for name, _ in TOP_TESTS]
+    verdicts = []
+    for entry in manifest:
+        result, log = Path(entry["result"]), Path(entry["log"])
+        if not result.exists():
+            verdicts.append((entry["name"], False, f"no result (see {work}/driver.log)"))
+            continue
+        verdict, _, reason = result.read_text(encoding="utf-8").strip().partition(" ")
+        text = log.read_text(encoding="utf-8", errors="replace") if log.exists() else ""
+        reach = re.findall(r"^top_check: .*$", text, re.MULTILINE)
+        if verdict != "pass":
+            verdicts.append((entry["name"], False, f"{reason} (log {log})"))
+        elif not reach:
+            verdicts.append((entry["name"], False, "no checker summary in the log"))
+        elif reach[-1].startswith("top_check: 0 pairs"):
+            verdicts.append((entry["name"], False, "no watched pair left the result port"))
+        else:
+            verdicts.append((entry["name"], True, reach[-1].removeprefix("top_check: ")))
+    return verdicts
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--driver", default="")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--top", action="store_true", help="run the proofs on cla_top")
     args = parser.parse_args()
 
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = [pool.submit(prove, out, args.timeout, entry) for entry in PROPERTY_SETS]
-        sim = pool.submit(simulate, out, args.driver, args.timeout)
+        sets = TOP_SETS if args.top else PROPERTY_SETS
+        jobs = [pool.submit(prove, out, args.timeout, entry) for entry in sets]
+        sim = pool.submit(simulate_top if args.top else simulate, out, args.driver, args.timeout)
         for job in jobs:
             name, ok, note = job.result()
             print(f"{'PASS' if ok else 'FAIL'} formal {name} ({note})", flush=True)
             passed += ok
             failed += not ok
-        ok, note = sim.result()
-        print(f"{'PASS' if ok else 'FAIL'} formal sva_simulation ({note})", flush=True)
-        passed += ok
-        failed += not ok
+        verdicts = sim.result() if args.top else [("sva_simulation", *sim.result())]
+        for name, ok, note in verdicts:
+            print(f"{'PASS' if ok else 'FAIL'} formal {name} ({note})", flush=True)
+            passed += ok
+            failed += not ok
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
