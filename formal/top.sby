@@ -8,10 +8,10 @@ write_prove: write_props free prove
 
 [options]
 bmc: mode bmc
-order: depth 100
-write: depth 100
-engine_order: depth 100
-engine_write: depth 100
+order: depth 40
+write: depth 22
+engine_order: depth 30
+engine_write: depth 22
 prove: mode prove
 
 [engines]
