@@ -5,7 +5,8 @@ We prove three properties of the block with SymbiYosys at small sizes: the
 write interlock, the delivery of results in key order, one per key, and the
 order of the command engine's completions across write errors and restarts.
 Each proof runs the real RTL of ``cla_gen``, ``cla_fifo`` or ``cla_upd_cpl``
-inside a harness of ours in ``formal/``. The harness drives the design from free inputs through a
+inside a harness of ours in ``formal/``, and two further sets run the whole
+of ``cla_top`` to a small bound (see `Proofs on the whole block`_). The harness drives the design from free inputs through a
 small legal environment, so a proof holds for every input sequence that
 environment allows, resets at any time included. ``make formal`` runs every
 property set and prints one ``PASS`` or ``FAIL`` line per set. A proof that
@@ -158,9 +159,126 @@ written. The simulation runs the same properties for 200,000 cycles.
 Together these give in-order delivery for the path from ``cla_gen`` to the
 result port: the search keeps key order by construction, the FIFO keeps it,
 and the credits keep the FIFO from dropping a result. The search pipelines
-themselves (``cla_tree``, ``cla_bkt``, ``cla_res``) are not in the proofs.
-That their latency is fixed and equal for every key is checked by the
-testbench's scoreboard and the latency test.
+themselves (``cla_tree``, ``cla_bkt``, ``cla_res``) are in the top-level
+proofs below only to a small bound. That their latency is fixed and equal for
+every key is checked by the testbench's scoreboard and the latency test.
+
+Proofs on the whole block
+-------------------------
+
+``make formal-top`` runs two property sets on ``cla_top`` itself, in the
+smallest build: ``min`` layout, one tree, ``NODE_STAGES = 4``,
+``BUCKET_STAGES = 2`` and two overflow entries. Its latency is 34 cycles and
+its result FIFO holds 64 results. The harness ``cla_top_fv`` drives every
+port from free inputs, resets at any time included, and ``cla_top_check``
+states the properties.
+
+A few parts are cut in the proof's script or file list, never in the RTL:
+
+=====================================  ==============================================
+Cut                                    Why it is sound, and what it leaves out
+=====================================  ==============================================
+Table RAMs (``cla_ram_sp``) replaced   Read data is free in every cycle, so a
+by ``cla_ram_sp_free.sv``              lookup or an access may see any word. The
+                                       write pins stay as in the product.
+Memory clear counters of the trees,    The clear may end in any cycle instead of
+buckets, actions and counters          after 24,576 bucket words. Keys still wait
+                                       for every unit's clear to end.
+Key out of ``cla_key``                 Any key value, so the profile extractor is
+                                       not in the proof.
+Command engine replaced by             Free operations, held until taken, never a
+``cla_upd_free.sv``                    scrub, and a per-generation write tagged
+                                       ``N`` in ring order, the check the engine
+                                       makes. The engine itself is not in the proof.
+=====================================  ==============================================
+
+The result FIFO keeps real storage. Its RAM wrapper (``cla_ram_1r1w``) is
+read from ``cla_ram_1r1w_flops.sv``, flops of the same timing, because the
+macro models are written for the simulator. Every cut gives the design more
+behaviours than it has, so a property that holds with the cuts holds
+without them, while a counterexample may be one that the product cannot
+produce.
+
+The two sets are:
+
+**Result order** (``top_order``). The environment holds two constant, distinct
+flow tags and gives the first to one key of the solver's choosing and the
+second to a later one, until the next reset. The checker counts the results
+owed since reset and, for each watched key, the results ahead of it. A
+watched result must leave when none is ahead, exactly once, and no other
+result may leave in its place. The second watched key's result must leave
+after the first's, and no result leaves when none is owed. Since any key can
+be the watched one, a lost, repeated, extra or reordered result gives a
+counterexample.
+
+**Generation writes** (``top_write``). The checker counts the lookups of each
+generation in flight from the stamp at ``cla_gen``'s output to the result
+port, by the result's ``gen`` bit, apart from the design's own ``LIVE``
+counters. No write may reach a field of generation ``g`` while a lookup of
+``g`` is in flight. The writes are taken at the RAM pins (chip select and
+write enable of every child-base SRAM and of both visibility SRAMs) and at
+the enables of the flop arrays (the tree's root registers and each overflow
+entry's visible bits). The memory clear counts as a write. A scrub
+write-back does not, because it puts back the word just read with its error
+corrected, so a lookup reads the same value either way.
+
+==============  ===========================  ================  ==========
+Set             Depth                        Engine            Run time
+==============  ===========================  ================  ==========
+``top_order``   bounded, 40 cycles           ``abc bmc3``      779 s
+``top_write``   bounded, 22 cycles           ``abc bmc3``      788 s
+==============  ===========================  ================  ==========
+
+Both sets are bounded, well short of the 98 cycles (the latency plus the FIFO
+depth) that would take in a full FIFO. In 40 cycles only the results
+of keys accepted in the first few cycles after the clear can leave, so the
+FIFO never fills and backpressure holds back at most a few results. The
+write set reaches a ``COMMIT`` with lookups of the old generation still in
+flight and a write behind it, but not their drain through the result port.
+What is missing is listed at the end of this section.
+
+We tried to get further in this order:
+
+* The whole design with every port free, all properties in one run, with
+  ``smtbmc yices``: 20 cycles in 7.6 minutes.
+* The same with ``abc bmc3``: 29 cycles in 188 seconds, each cycle then
+  taking about twice as long as the one before.
+* The command engine replaced by free operations, the key cut, and the two
+  sets run apart with ``abc bmc3``: the order set reached 43 cycles in 9.5
+  minutes and the write set 23 cycles in 2.7 minutes, again each cycle
+  taking about twice as long as the one before. The order set is quick up
+  to cycle 38, before the first result can leave.
+
+We did not run ``abc pdr`` on the block, because it had no answer on the
+result FIFO alone at depth 64 (see above), and both sets hold that FIFO and
+much more. An unbounded proof would need helper invariants that tie the
+checker's counts to ``LIVE``, the credits and the FIFO pointers, and the
+units' access registers to the generation of the operation they hold. The
+tasks ``order_prove`` and ``write_prove`` of ``top.sby`` are there for that
+work.
+
+The times are wall times on an eight-core machine under a load average of
+24 to 45, with one core per set. The ``engine_order`` and ``engine_write``
+tasks of ``top.sby`` run the sets with the real command engine under free
+AXI inputs. They are not in ``make formal-top``.
+
+Not proved at the top level:
+
+* result order and the write rule beyond their bounds, and so with a full
+  result FIFO, with the credits run out, and across a drain of a generation;
+* the command engine, whose tag check the free operations assume, and the
+  profile extractor;
+* that scrub write-backs carry the word they read, since read data is free;
+* any other build. The checker reads the units' registers by hierarchical
+  name, so a renamed register breaks the harness build.
+
+The simulator runs the same checker as concurrent SVA, bound into
+``cla_top`` (``cla_top_bind.sv``, written for this build) in four top-level
+tests on the same build: ``backpressure``, ``reset_mid_traffic``,
+``finding12_back_to_back_commit`` and ``host_write_rate``. There the watched
+keys are picked at random, a new pair as soon as both have left, since the
+testbench never repeats a flow tag. ``make formal-top`` fails a test in which
+no watched pair left. SIM_RESULT
 
 Helper properties
 -----------------
@@ -195,7 +313,19 @@ waiting entries back (mutant m016)         ``cpl_entries4``, trace of 13 steps
 =========================================  =======================================
 
 The first, fourth and fifth faults also make the simulation of the SVA
-forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+forms fail.
+
+The top-level sets were run the same way, at the depth given:
+
+=========================================  =======================================
+Fault in the copy                          Result
+=========================================  =======================================
+``cla_gen`` dispatches a write without     ``top_write`` at 18 cycles fails in
+waiting for ``LIVE[N] = 0``                frame 10, and ``smtbmc`` names
+                                           ``f_gen0_write``, trace of 11 steps
+``cla_top`` takes the result's flow tag    ``top_order`` at 44 cycles fails in
+one stage early from the meta pipe         frame 39
+=========================================  ======================================= Both ``cla_upd_cpl`` faults need four kept completions, since with two
 the pointers are one bit wide and a step back is the same as a step forward.
 
 Running
@@ -207,3 +337,10 @@ and ABC, and runs the simulation through the simulator named in the tool
 make include. ``FORMAL_TIMEOUT`` (900 seconds) bounds each set. A bounded
 set reports its depth on its ``PASS`` line, and a cover set the depth within
 which it was reached.
+
+``make formal-top`` writes to ``build/formal/top/`` in the same way, with
+``FORMAL_TOP_TIMEOUT`` (2,400 seconds) for each set. When ``abc bmc3``
+finds a failure there, the trace converter stops on the cut points and the
+set ends in ``ERROR``, which counts as a ``FAIL``. To see the trace, run the
+task with ``smtbmc yices`` in place of ``abc bmc3`` at a small depth. It took TOTAL_TIME on two
+cores, so it is not part of ``make formal`` and not run in CI.

@@ -43,11 +43,17 @@ TOP_TESTS = [("backpressure", 5), ("reset_mid_traffic", 3), ("finding12_back_to_
 
 
 def task_option(sby_text, task, name):
-    """Value of an [options] line that applies to the task, or None."""
+    """Value of an [options] line that applies to the task or a tag of it, or None."""
+    tags = {task}
+    tasks = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", sby_text, re.MULTILINE | re.DOTALL)
+    tag_line = re.search(rf"^{task}\s*:(.*)$", tasks.group(1), re.MULTILINE) if task and tasks \
+        else None
+    if tag_line:
+        tags.update(tag_line.group(1).split())
     value = None
     for line in sby_text.splitlines():
         match = re.match(rf"^\s*(?:(\w+):\s*)?{name}\s+(\S+)", line)
-        if match and match.group(1) in (None, task):
+        if match and (match.group(1) is None or match.group(1) in tags):
             value = match.group(2)
     return value
 
