@@ -278,7 +278,12 @@ tests on the same build: ``backpressure``, ``reset_mid_traffic``,
 ``finding12_back_to_back_commit`` and ``host_write_rate``. There the watched
 keys are picked at random, a new pair as soon as both have left, since the
 testbench never repeats a flow tag. ``make formal-top`` fails a test in which
-no watched pair left. SIM_RESULT
+no watched pair left. In the run above the four tests passed with 335, 102,
+462 and 775 watched pairs leaving. None of them writes per-generation storage
+while lookups of the other generation are in flight, though, so there the
+write properties only see writes with no lookups to guard. The same checker
+failed at once in ``backpressure`` on the faulty meta pipe tap below
+(``a_first_once`` and ``a_second_once``).
 
 Helper properties
 -----------------
@@ -342,5 +347,6 @@ which it was reached.
 ``FORMAL_TOP_TIMEOUT`` (2,400 seconds) for each set. When ``abc bmc3``
 finds a failure there, the trace converter stops on the cut points and the
 set ends in ``ERROR``, which counts as a ``FAIL``. To see the trace, run the
-task with ``smtbmc yices`` in place of ``abc bmc3`` at a small depth. It took TOTAL_TIME on two
-cores, so it is not part of ``make formal`` and not run in CI.
+task with ``smtbmc yices`` in place of ``abc bmc3`` at a small depth. It took 17 minutes with ``JOBS=2``
+under a load average of 31 to 45, so it is not part of ``make formal`` and
+not run in CI.
