@@ -194,10 +194,12 @@ Command engine replaced by             Free operations, held until taken, never 
 
 The result FIFO keeps real storage. Its RAM wrapper (``cla_ram_1r1w``) is
 read from ``cla_ram_1r1w_flops.sv``, flops of the same timing, because the
-macro models are written for the simulator. Every cut gives the design more
-behaviours than it has, so a property that holds with the cuts holds
+macro models are written for the simulator. The other cuts give the design
+more behaviours than it has, so a property that holds with them holds
 without them, while a counterexample may be one that the product cannot
-produce.
+produce. The engine's stand-in is the exception: it assumes the engine's
+tag check. ``cla_gen``'s own properties are left out, as the ``interlock``
+set proves them.
 
 The two sets are:
 
@@ -213,8 +215,8 @@ counterexample.
 
 **Generation writes** (``top_write``). The checker counts the lookups of each
 generation in flight from the stamp at ``cla_gen``'s output to the result
-port, by the result's ``gen`` bit, apart from the design's own ``LIVE``
-counters. No write may reach a field of generation ``g`` while a lookup of
+port, by the result's ``gen`` bit, independently of the design's own
+``LIVE`` counters. No write may reach a field of generation ``g`` while a lookup of
 ``g`` is in flight. The writes are taken at the RAM pins (chip select and
 write enable of every child-base SRAM and of both visibility SRAMs) and at
 the enables of the flop arrays (the tree's root registers and each overflow
@@ -278,7 +280,7 @@ tests on the same build: ``backpressure``, ``reset_mid_traffic``,
 ``finding12_back_to_back_commit`` and ``host_write_rate``. There the watched
 keys are picked at random, a new pair as soon as both have left, since the
 testbench never repeats a flow tag. ``make formal-top`` fails a test in which
-no watched pair left. In the run above the four tests passed with 335, 102,
+no watched pair left. In the run given under `Running`_ the four tests passed with 335, 102,
 462 and 775 watched pairs leaving. None of them writes per-generation storage
 while lookups of the other generation are in flight, though, so there the
 write properties only see writes with no lookups to guard. The same checker
@@ -318,7 +320,8 @@ waiting entries back (mutant m016)         ``cpl_entries4``, trace of 13 steps
 =========================================  =======================================
 
 The first, fourth and fifth faults also make the simulation of the SVA
-forms fail.
+forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:
 
@@ -329,9 +332,9 @@ Fault in the copy                          Result
 waiting for ``LIVE[N] = 0``                frame 10, and ``smtbmc`` names
                                            ``f_gen0_write``, trace of 11 steps
 ``cla_top`` takes the result's flow tag    ``top_order`` at 44 cycles fails in
-one stage early from the meta pipe         frame 39
-=========================================  ======================================= Both ``cla_upd_cpl`` faults need four kept completions, since with two
-the pointers are one bit wide and a step back is the same as a step forward.
+one stage early from the meta pipe         frame 39, and the SVA forms fail in
+                                           the ``backpressure`` test
+=========================================  =======================================
 
 Running
 -------
