@@ -39,7 +39,7 @@ TOP_SETS = [
 ]
 TOP_PARAMS = ["NUM_TREES=1", "NODE_STAGES=4", "BUCKET_STAGES=2", "OVF_ENTRIES=2"]
 TOP_TESTS = [("backpressure", 5), ("reset_mid_traffic", 3), ("finding12_back_to_back_commit", 12),
-             ("host_write_rate", 29)]
+             ("host_write_rate", 29), ("ovf_epochs", 63)]
 
 
 def task_option(sby_text, task, name):
