@@ -227,8 +227,8 @@ corrected, so a lookup reads the same value either way.
 ==============  ===========================  ================  ==========
 Set             Depth                        Engine            Run time
 ==============  ===========================  ================  ==========
-``top_order``   bounded, 40 cycles           ``abc bmc3``      779 s
-``top_write``   bounded, 22 cycles           ``abc bmc3``      788 s
+``top_order``   bounded, 40 cycles           ``abc bmc3``      688 s
+``top_write``   bounded, 22 cycles           ``abc bmc3``      703 s
 ==============  ===========================  ================  ==========
 
 Both sets are bounded, well short of the 98 cycles (the latency plus the FIFO
@@ -275,16 +275,18 @@ Not proved at the top level:
   name, so a renamed register breaks the harness build.
 
 The simulator runs the same checker as concurrent SVA, bound into
-``cla_top`` (``cla_top_bind.sv``, written for this build) in four top-level
+``cla_top`` (``cla_top_bind.sv``, written for this build) in five top-level
 tests on the same build: ``backpressure``, ``reset_mid_traffic``,
-``finding12_back_to_back_commit`` and ``host_write_rate``. There the watched
-keys are picked at random, a new pair as soon as both have left, since the
-testbench never repeats a flow tag. ``make formal-top`` fails a test in which
-no watched pair left. In the run given under `Running`_ the four tests passed with 335, 102,
-462 and 775 watched pairs leaving. None of them writes per-generation storage
-while lookups of the other generation are in flight, though, so there the
-write properties only see writes with no lookups to guard. The same checker
-failed at once in ``backpressure`` on the faulty meta pipe tap below
+``finding12_back_to_back_commit``, ``host_write_rate`` and ``ovf_epochs``.
+There the watched keys are picked at random, a new pair as soon as both have
+left, since the testbench never repeats a flow tag. ``make formal-top`` fails
+a test in which no watched pair left. In the run given under `Running`_ the
+tests passed with 335, 102, 462, 775 and 140 watched pairs leaving. Only ``ovf_epochs`` writes
+per-generation storage (the bank's visible bits) while lookups of the other
+generation are in flight, in 125 cycles (57 of generation 0 and 68 of
+generation 1), so the other four check the write
+rule only against writes with no lookups to guard. The same checker failed at
+once in ``backpressure`` on the faulty meta pipe tap below
 (``a_first_once`` and ``a_second_once``).
 
 Helper properties
@@ -347,9 +349,10 @@ set reports its depth on its ``PASS`` line, and a cover set the depth within
 which it was reached.
 
 ``make formal-top`` writes to ``build/formal/top/`` in the same way, with
-``FORMAL_TOP_TIMEOUT`` (2,400 seconds) for each set. When ``abc bmc3``
-finds a failure there, the trace converter stops on the cut points and the
-set ends in ``ERROR``, which counts as a ``FAIL``. To see the trace, run the
-task with ``smtbmc yices`` in place of ``abc bmc3`` at a small depth. It took 17 minutes with ``JOBS=2``
-under a load average of 31 to 45, so it is not part of ``make formal`` and
-not run in CI.
+``FORMAL_TOP_TIMEOUT`` (2,400 seconds) for each set, and runs the five tests
+after the proofs. With ``JOBS=2`` it took 15 minutes under a load average of
+about 33, so it is not part of ``make formal`` and not run in CI. When
+``abc bmc3`` finds a failure there, the trace converter stops on the cut
+points and the set ends in ``ERROR``, which counts as a ``FAIL``. To see the
+trace, run the task with ``smtbmc yices`` in place of ``abc bmc3`` at a small
+depth.
