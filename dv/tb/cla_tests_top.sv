@@ -340,6 +340,7 @@ task automatic test_finding1_base_write();
   tb_desc shadow[$];
   tb_desc commit;
   tb_rule both[$];
+  int bucket_shift;
 
   // Generation 1, then the same table in generation 0 and C back to 0
   start_up();
@@ -366,7 +367,16 @@ task automatic test_finding1_base_write();
   u_consumer.ready_pct = 85;
   push_random_keys(both, 8000);
   wait_cycles(400);
-  shadow_copy(descs, 1'b1, 256, 2, 1000, shadow);
+  // The copy's buckets sit past every bucket of the live table, which takes
+  // more than two buckets on builds of few stages
+  bucket_shift = 2;
+  foreach (descs[i]) begin
+    if (descs[i].opcode == OPC_LEAF_WR && int'(descs[i].bucket) + 1 > bucket_shift)
+      bucket_shift = int'(descs[i].bucket) + 1;
+    if (descs[i].opcode == OPC_RULE_WR && int'(descs[i].index) + 1 > bucket_shift)
+      bucket_shift = int'(descs[i].index) + 1;
+  end
+  shadow_copy(descs, 1'b1, 256, bucket_shift, 1000, shadow);
   ring_submit_list(shadow);
   ring_wait_idle();
   wait_cycles(2000);
