@@ -827,9 +827,11 @@ module cla_tb
                                                      model.counters.open.size()));
     packets = 0;
     foreach (indices[i]) begin
-      check(model.counters.total(indices[i], sum), $sformatf(
-            "counter %0d has no definite total after the reads", indices[i]));
+      bit definite;
+      definite = model.counters.total(indices[i], sum);
+      check(definite, $sformatf("counter %0d has no definite total after the reads", indices[i]));
       packets += longint'(sum.packets);
+      if (definite && sum.packets != 0) sb.counter_sum_checks++;
     end
     $display("counter sums: %0d counters read, %0d packets, %0d hits in the model", indices.size(),
              packets, model.counters.hits);

@@ -1867,6 +1867,15 @@ package cla_tb_pkg;
     longint latency_max;
     longint latency_count;
 
+    // Cover counts, read by the cover points of the testbench
+    longint generation_choices;
+    longint order_choices;
+    longint wildcard_leaf_hits;
+    longint counter_sum_checks;
+
+    // One bit per key leaving the last tree: it took a depth-one leaf
+    static bit depth_one_walks[$];
+
     function new(tb_model model_in);
       model = model_in;
       max_errors_shown = 20;
@@ -1875,6 +1884,7 @@ package cla_tb_pkg;
 
     function void reset();
       pending.delete();
+      depth_one_walks.delete();
       last_epoch = 0;
       commits_done = 0;
       commits_rung = 0;
@@ -1889,6 +1899,24 @@ package cla_tb_pkg;
         errors++;
         if (errors <= max_errors_shown) $display("ERROR check: %s", what);
       end
+    endfunction
+
+    function bit full_wildcard(tb_epoch epoch, int rule_id);
+      foreach (epoch.rules[i]) begin
+        if (epoch.rules[i].id != rule_id) continue;
+        for (int f = 0; f < NUM_FIELDS; f++) begin
+          case (FIELD_MATCH[f])
+            MATCH_PREFIX: if (epoch.rules[i].op_b[f] != '0) return 1'b0;
+            MATCH_RANGE:
+            if (epoch.rules[i].op_a[f] != '0 ||
+                epoch.rules[i].op_b[f] != width_mask(field_width(f)))
+              return 1'b0;
+            default: if (epoch.rules[i].op_b[f] != '0) return 1'b0;
+          endcase
+        end
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // Copy of a key accepted in this cycle: the parity of its edge number
@@ -1929,12 +1957,14 @@ package cla_tb_pkg;
       result_bits_t expected;
       result_bits_t compare;
       result_bits_t first_expected;
+      bit depth_one;
       results++;
       if (pending.size() == 0) begin
         check(1'b0, $sformatf("result with no key outstanding: %h", word));
         return;
       end
       item = pending.pop_front();
+      depth_one = depth_one_walks.size() > 0 && depth_one_walks.pop_front();
       if (latency_on) begin
         longint latency;
         latency = cycle - item.accept_cycle;
@@ -1989,6 +2019,11 @@ package cla_tb_pkg;
             commits_rung
             ));
       if (matched < 0) return;
+      if (low < commits_rung) generation_choices++;
+      if (pending.size() > 0) order_choices++;
+      if (depth_one && word[0] && matched_info.rule_id >= 0 &&
+          full_wildcard(model.epochs[matched], matched_info.rule_id))
+        wildcard_leaf_hits++;
       last_epoch = matched;
       if (matched_info.from_ovf) from_ovf++;
       if (matched_info.ovf_error) ovf_errors++;
