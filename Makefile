@@ -206,47 +206,61 @@ model:
 clean:
 	rm -rf build/lint build/test build/cases build/elab build/model build/synth $(VENV)
 
-# Line and branch coverage of rtl/ in Verilator, over the top-level tests in
-# COVERAGE_TOP and the tests of the unit testbenches in COVERAGE_UNITS.
-# Excluded files and their reasons are in the exclusions list. The build
-# parameters choose the top-level build. We measure on NUM_TREES=1
-# OVF_ENTRIES=32, whose model is a third of the default build's C++ and runs
-# the same RTL lines (see doc/testbench.rst). The target is not in CI.
+# Line and branch coverage of rtl/ and the cover points of the test plan, in
+# Verilator, over the top-level tests in COVERAGE_TOP (all of the list by
+# default) and the tests of the unit testbenches in COVERAGE_UNITS. Excluded
+# files and their reasons are in the exclusions list. The build parameters
+# choose the top-level build. We measure on NUM_TREES=1 OVF_ENTRIES=32, whose
+# model is a third of the default build's C++ and runs the same RTL lines
+# (see doc/testbench.rst). The target is not in CI.
+#
+# The top-level tests run first, on their own, so that their build gets every
+# job. Tests whose length is a plusarg run a shorter form here
+# (COVERAGE_PLUSARGS); every other test runs as listed.
 
 VERILATOR_COVERAGE     ?= verilator_coverage
 COVERAGE_MIN           ?= 90
 COVERAGE_UNITS         ?= key res common bkt ovf ctr tree gen ecc upd regs
-# Top-level tests for what the unit testbenches cannot reach: the top level,
-# the profiles and the error registers behind the engine. Instrumented runs
-# are 13 to 20 times slower than in the simulator, so the whole list
-# (COVERAGE_TOP=all) is a long run.
-COVERAGE_TOP           ?= four_rule key_profiles host_errors
-COVERAGE_BUILD_TIMEOUT ?= 3600
-COVERAGE_TEST_TIMEOUT  ?= 3600
+COVERAGE_TOP           ?= all
+COVERAGE_PLUSARGS      ?= throughput_200k:+KEYS=20000 ecc_scrub_rate:+KEYS=20000
+COVERAGE_POINTS        := dv/tests/cover_points.txt
+COVERAGE_BUILD_TIMEOUT ?= 7200
+COVERAGE_TEST_TIMEOUT  ?= 7200
 COVERAGE_DIR           := build/coverage/$(BUILD_NAME)
-COVERAGE_TESTS          = $(shell awk -v units=" $(COVERAGE_UNITS) " -v top=" $(COVERAGE_TOP) " \
-	'!/^[[:space:]]*\#/ && ($$2 == "top" && (top == " all " || index(top, " " $$1 " ")) || \
-	$$2 ~ /^unit:/ && index(units, " " substr($$2, 6) " ")) {print $$1}' $(TEST_LIST))
+COVERAGE_TOP_TESTS      = $(shell awk -v top=" $(COVERAGE_TOP) " \
+	'!/^[[:space:]]*\#/ && $$2 == "top" && (top == " all " || index(top, " " $$1 " ")) {print $$1}' \
+	$(TEST_LIST))
+COVERAGE_UNIT_TESTS     = $(shell awk -v units=" $(COVERAGE_UNITS) " \
+	'!/^[[:space:]]*\#/ && $$2 ~ /^unit:/ && index(units, " " substr($$2, 6) " ") {print $$1}' \
+	$(TEST_LIST))
+COVERAGE_REGRESS        = $(HOST_PYTHON) dv/tests/regress.py \
+	--list $(TEST_LIST) --known $(KNOWN_FAILURES) \
+	--build $(BUILD_NAME) --sim verilator --driver "$(SIM_DRIVER_verilator) --coverage" \
+	--rtl $(RTL_F) --rtl $(MACRO_F) $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
+	--top-plusarg +CASE_DIR=$(CASE_DIR) --durations $(DURATIONS) \
+	--jobs $(JOBS) --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT)
 
 .PHONY: coverage
 
 # A failed test still adds its coverage, but fails the target
 coverage: venv cases
 	@rm -rf $(COVERAGE_DIR)
-	@$(HOST_PYTHON) dv/tests/regress.py \
-	  --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
-	  --build $(BUILD_NAME) --sim verilator --driver "$(SIM_DRIVER_verilator) --coverage" \
-	  --out $(COVERAGE_DIR) --rtl $(RTL_F) --rtl $(MACRO_F) \
-	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
-	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
-	  --jobs $(JOBS) --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
-	  --only "$(COVERAGE_TESTS)"; \
-	tests=$$?; \
-	$(HOST_PYTHON) dv/tests/coverage.py $(COVERAGE_DIR) \
-	  --verilator-coverage $(VERILATOR_COVERAGE) --min $(COVERAGE_MIN) \
-	  --exclude dv/tests/coverage_exclusions.txt; \
+	@start=$$(date +%s); \
+	top=0; \
+	if [ -n "$(strip $(COVERAGE_TOP_TESTS))" ]; then \
+	  $(COVERAGE_REGRESS) --out $(COVERAGE_DIR)/top --only "$(COVERAGE_TOP_TESTS)" \
+	    $(if $(strip $(COVERAGE_PLUSARGS)),--build-plusarg "$(COVERAGE_PLUSARGS)") || top=1; \
+	fi; \
+	unit=0; \
+	if [ -n "$(strip $(COVERAGE_UNIT_TESTS))" ]; then \
+	  $(COVERAGE_REGRESS) --out $(COVERAGE_DIR)/unit --only "$(COVERAGE_UNIT_TESTS)" || unit=1; \
+	fi; \
+	$(HOST_PYTHON) dv/tests/coverage.py $(COVERAGE_DIR)/top $(COVERAGE_DIR)/unit \
+	  --out $(COVERAGE_DIR) --verilator-coverage $(VERILATOR_COVERAGE) --min $(COVERAGE_MIN) \
+	  --exclude dv/tests/coverage_exclusions.txt --points $(COVERAGE_POINTS); \
 	covered=$$?; \
-	exit $$((tests | covered))
+	echo "coverage took $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; \
+	exit $$((top | unit | covered))
 
 # Formal proofs at small sizes, with the same properties run as SVA in the
 # simulator. Mutants: the rows of the active units in the mutant table.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of test runs and report line and branch coverage of rtl/."""
+"""Merge the coverage data of test runs, report line and branch coverage of rtl/
+and check that every listed cover point was reached."""
 
 import argparse
 import fnmatch
@@ -79,6 +80,32 @@ def source_lines(fields):
     return lines
 
 
+def read_points(path):
+    """Required cover points as (label, description); a line without one is an error."""
+    wanted = []
+    errors = []
+    for number, line in enumerate(Path(path).read_text(encoding="utf-8").splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            errors.append(f"{path}:{number}: cover point {words[0]} has no description")
+            continue
+        wanted.append((words[0], words[1]))
+    return wanted, errors
+
+
+def user_counts(path):
+    """Hits of each user cover point of a data file, summed over its instances."""
+    counts = {}
+    for fields, count in points(path):
+        if fields.get("page", "").startswith("v_user"):
+            label = fields.get("o", "")
+            counts[label] = counts.get(label, 0) + count
+    return counts
+
+
 def design_files(prefix, patterns):
     """Source files of the design that must show up in the data."""
     root = Path(prefix)
@@ -94,11 +121,18 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--points", help="cover points that must be reached")
+    parser.add_argument("--out", help="folder for the merged data (the first run's by default)")
     args = parser.parse_args()
 
-    out = Path(args.runs[0])
+    out = Path(args.out or args.runs[0])
+    out.mkdir(parents=True, exist_ok=True)
     data = sorted(path for run in args.runs for path in (Path(run) / "logs").glob("*.dat"))
     patterns, functions, errors = read_exclusions(args.exclude)
+    wanted = []
+    if args.points:
+        wanted, point_errors = read_points(args.points)
+        errors += point_errors
     for error in errors:
         print(f"FAIL {error}")
     if not data:
@@ -140,6 +174,17 @@ def main():
             entry[kind][0] += covered
             entry[kind][1] += 1
 
+    # Unreached lines and branch points, for the reasons in the documentation
+    missed = []
+    for (name, line), covered in sorted(lines.items()):
+        if not covered:
+            missed.append(f"line {name}:{line}")
+    for (name, line, number, comment), covered in sorted(
+            branches.items(), key=lambda item: (item[0][0], int(item[0][1] or 0), item[0][2] or "")):
+        if not covered:
+            missed.append(f"branch {name}:{line} {comment}")
+    (out / "unreached.txt").write_text("".join(f"{entry}\n" for entry in missed), encoding="utf-8")
+
     def percent(pair):
         return f"{100.0 * pair[0] / pair[1]:5.1f}%" if pair[1] else "    -"
 
@@ -162,6 +207,28 @@ def main():
         if name not in per_file:
             print(f"FAIL coverage: no points in {name}")
             status = 1
+    print(f"  unreached lines and branches listed in {out / 'unreached.txt'}")
+
+    # Cover points: hits in the merged data, and the tests that reached each
+    if wanted:
+        hits = user_counts(merged)
+        reached_by = {}
+        for path in data:
+            for label, count in user_counts(path).items():
+                if count > 0:
+                    reached_by.setdefault(label, []).append(path.stem)
+        for label, description in wanted:
+            if label not in hits:
+                print(f"FAIL cover {label}: not in the coverage data ({description})")
+                status = 1
+            elif hits[label] == 0:
+                print(f"FAIL cover {label}: not reached ({description})")
+                status = 1
+            else:
+                tests = sorted(reached_by.get(label, []))
+                print(f"PASS cover {label}: {hits[label]} hits in {len(tests)} tests "
+                      f"({' '.join(tests)})")
+
     for kind in ("lines", "branches"):
         covered = sum(entry[kind][0] for entry in per_file.values())
         total = sum(entry[kind][1] for entry in per_file.values())

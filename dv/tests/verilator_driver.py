@@ -36,7 +36,7 @@ OPT_COVERAGE = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # keeps points out of the testbench. Modules stay apart so that instances of
 # one module share their code.
 COVERAGE_CONFIG = Path(__file__).with_name("coverage.vlt")
-COVERAGE_FLAGS = ["--coverage-line", str(COVERAGE_CONFIG), "-fno-inline"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG), "-fno-inline"]
 
 
 def call(command, log, timeout):
