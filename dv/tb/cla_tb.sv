@@ -847,6 +847,8 @@ module cla_tb
       check(sb.result_checks > 0, "a lookup test compared no result");
       if (counter_sums_on && ring_generation > 0 && rst_n) counter_sums();
     end
+    // The cover points sample the scoreboard's counts at a clock edge
+    repeat (2) @(posedge clk);
     passed = sb.errors == 0 && tb_env::protocol_errors == 0 && tb_text::errors == 0 &&
         sb.checks > startup_checks && (!lookups || sb.result_checks > 0);
     if (passed) begin
