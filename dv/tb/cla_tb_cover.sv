@@ -198,14 +198,16 @@ module cla_cover_tb (
 );
   import cla_tb_env_pkg::*;
 
-  longint generation_choices_r;
-  longint order_choices_r;
-  longint wildcard_leaf_hits_r;
-  longint counter_sum_checks_r;
-  logic   generation_checked;
-  logic   order_checked;
-  logic   wildcard_checked;
-  logic   sums_checked;
+  // The counts start at zero in the scoreboard, and so must their copies,
+  // which would otherwise start from random values in Verilator
+  longint generation_choices_r = 0;
+  longint order_choices_r = 0;
+  longint wildcard_leaf_hits_r = 0;
+  longint counter_sum_checks_r = 0;
+  logic   generation_checked = 1'b0;
+  logic   order_checked = 1'b0;
+  logic   wildcard_checked = 1'b0;
+  logic   sums_checked = 1'b0;
 
   always @(posedge i_clk) begin
     generation_checked <= 1'b0;
