@@ -48,6 +48,7 @@ File                       Contents
 ``cla_tests_ovf.sv``       Overflow bank tests
 ``cla_tests_ecc.sv``       ECC and scrubber tests
 ``cla_tests_param.sv``     Key-profile tests, and the cases of small builds
+``cla_tb_cover.sv``        Cover points, bound into the design and ``cla_tb``
 =========================  ==================================================
 
 Reference model and scoreboard
@@ -391,55 +392,227 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in
-Verilator. It builds the unit testbenches named in ``COVERAGE_UNITS`` (all
-eleven by default) and ``cla_tb`` with ``--coverage-line``, runs those units'
-tests and the top-level tests named in ``COVERAGE_TOP`` with the seeds and
-plusargs of the test list, and merges the data with ``verilator_coverage``.
-Verilator places a point on every arm of an ``if`` or ``case``, and we count
-those as branches. A line counts as covered when any point on it was hit in
-any instance. The target prints a table per file and one PASS or FAIL line
-each for lines and branches against 90%. Excluded files and functions are
-listed with their reasons in ``dv/tests/coverage_exclusions.txt``. A design
-file with no points fails, and a failed test fails the target, although its
-data still counts.
+Verilator and counts the cover points listed in
+``dv/tests/cover_points.txt``. It runs in two passes. The first builds
+``cla_tb`` on the build chosen by the usual parameters and runs the
+top-level tests named in ``COVERAGE_TOP`` (every ``top`` line of the list by
+default), so that this build, by far the largest, gets every job. The second
+builds the unit testbenches named in ``COVERAGE_UNITS`` (all eleven by
+default) and runs their tests. A unit testbench that takes a build parameter
+gets the value of the build. Both passes use the seeds and plusargs of the
+test list and instrument with ``--coverage-line`` and ``--coverage-user``,
+and ``dv/tests/coverage.py`` merges the data with ``verilator_coverage``.
 
-The unit testbenches reach nearly every line on their own, so the top-level
-tests are there for ``cla_top`` and for what only the whole block does (the
-registers behind the command engine, profiles, malformed tables and action
-errors). ``COVERAGE_TOP=all`` runs every top-level test, which does not fit
-in CI: an instrumented run is 13 to 20 times slower than in the simulator.
+Verilator places a point on every arm of an ``if``, ``case`` or ``?:``, and
+we count those as branches. A line counts as covered when any point on it
+was hit in any instance. Excluded files and functions are listed with their
+reasons in ``dv/tests/coverage_exclusions.txt``. The target prints a table
+per file, writes every unreached line and branch point to ``unreached.txt``
+beside the merged data, and prints one PASS or FAIL line each for lines and
+branches against 90% and for every listed cover point, with the tests that
+reached it. It fails when either figure is under 90%, when a listed cover
+point is missing from the data or has no hit, when a design file has no
+points, and when a test fails or does not run. Verilator writes the data of
+a run only when the test ends normally, so a failed test adds nothing to the
+figures.
 
-The top-level build is chosen by the usual build parameters. We measure on
-``NUM_TREES=1 OVF_ENTRIES=32``, because the C++ of the model grows with the
-number of instances and not with the RTL. That build has every RTL file of
-the default one (code kept only for larger builds by a generate condition
-has no points in it) and a third of its C++ (137 MB, verilated in 449 s and
-compiled in about 24 minutes on eight jobs under a load average near 50),
-and ``four_rule`` ran in 70 s there against 193 s on the default build in
-an earlier run.
+Tests whose length is a plusarg run a shorter form, set in
+``COVERAGE_PLUSARGS``: ``throughput_200k`` and ``ecc_scrub_rate`` send
+20,000 keys (``+KEYS=20000``) in place of 200,000 and 100,000. Their checks
+are the same on fewer keys. Every other test runs as listed. The target is
+not in CI, because of its run time (see `Last measurement`_).
 
-The last measurement ran the 64 tests of the eleven unit testbenches at
-their default parameters and eight top-level tests (``four_rule``,
-``key_profiles``, ``host_opcodes``, ``host_errors``, ``finding11_malformed``,
-``ecc_lookup_double``, ``ovf_directed``, ``ctr_slverr_resume``) on
-``NUM_TREES=1 OVF_ENTRIES=32``, with no exclusion beyond the list above:
+We measure on ``NUM_TREES=1 OVF_ENTRIES=32``, because the C++ of the model
+grows with the number of instances and not with the RTL. That build has
+every RTL file of the default one (code kept only for larger builds by a
+generate condition has no points in it) and about a third of its C++. Note
+that on one tree every rule sits in the last tree, so the cover point of the
+full-wildcard rule says less on this build than it would on four trees.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in ``cla_tb_cover.sv``.
+Those that need state inside the design sit in small modules bound into
+``cla_top``, ``cla_gen``, ``cla_ctr``, ``cla_tree`` and ``cla_bkt_stage``,
+so no RTL file changes. Those of the invariant checks are bound into
+``cla_tb`` and watch counts that the scoreboard keeps, so that each one
+counts a check that compared something rather than a check that was called.
+These counts are sampled at a clock edge, so ``finish_test`` waits two edges
+before it ends a test, or the final counter sums would never be seen.
+
+The corner cases come first, then the four invariants in the order of the
+requirements:
+
+=============================  ===============================================
+Cover point                    Counts
+=============================  ===============================================
+``c_commit_backpressure``      A ``COMMIT`` taking effect while the consumer
+                               stalls a result and ``LIVE0`` and ``LIVE1`` are
+                               both non-zero
+``c_ctr_hit_clear_hit``        A hit, a read-and-clear and a hit on one counter
+                               in one copy, each read taking the value of the
+                               one before from the forwarding path
+``c_wildcard_depth_one``       A result of a full-wildcard rule for a key that
+                               reached a leaf at level 0 of the last tree (and
+                               so passed every later level as a no-op),
+                               compared with the model
+``c_scrub_host_race``          A host write to a word within 64 cycles of the
+                               scrubber writing back a correction of it
+``c_bucket_error_mid_burst``   An uncorrectable slot word merged into a lookup
+                               with keys at the same stage one cycle before
+                               and one after
+``c_result_generation``        A result compared with the model while more
+                               than one epoch could hold its key, so that the
+                               generation bit chose between them
+``c_result_order``             A result compared with the oldest outstanding
+                               key while later keys were also outstanding
+``c_interlock_checked``        A host write dispatched, and checked by
+                               ``a_interlock`` against ``LIVE`` of its
+                               generation, while keys of the current
+                               generation were in flight
+``c_counter_sums``             A counter whose total after the final reads of
+                               a test is definite and not zero
+=============================  ===============================================
+
+Last measurement
+~~~~~~~~~~~~~~~~
+
+The last measurement did not complete the target. It started ``make
+coverage NUM_TREES=1 OVF_ENTRIES=32 JOBS=3`` on a machine loaded well past
+its eight cores (load average 24 to 44). The instrumented ``cla_tb`` was 137
+MB of C++, verilated in 156 s and built in 1,531 s on three jobs. Its first
+five top-level tests ended as follows:
+
+=============================  ==============  ================================
+Test                           Seconds         Outcome
+=============================  ==============  ================================
+``commit_both_live``           92              Passed
+``scrub_host_race``            216             Passed
+``scrub_host_race_seed90``     177             Passed
+``throughput_200k``            157             Passed (20,000 keys)
+``host_write_rate_seed31``     370             Failed, three counter reads
+                                               never settled in the model
+=============================  ==============  ================================
+
+The three tests that walk a whole scrub pass (``ecc_scrub_pass``,
+``ecc_scrub_words`` and ``ecc_scrub_race``, about two million cycles each)
+were stopped unfinished after 50 minutes, in which each had had only 4 to 8
+minutes of processor time. At the 100 to 300 cycles per second that the
+instrumented model ran under that load, each would have needed hours. The
+target was stopped there. The unit pass was then run by hand with the
+target's own command, and all 65 unit tests passed in 2,124 s on three
+jobs. After that, the same build ran the top-level tests that reach the cover
+points of the corner cases, three at a time and with the command lines of
+the target, until the deadline of this measurement. The rest of the list
+did not run.
+
+With the data of the 65 unit tests and the four top-level tests that
+passed, ``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
 ======================  ======================  ======================
-Unit tests alone        99.1% (2602 of 2625)    95.4% (805 of 844)
-Top-level tests alone   94.8% (2485 of 2621)    87.9% (740 of 842)
-Both                    99.1% (2618 of 2641)    94.5% (807 of 854)
+Unit and top-level      99.5% (2656 of 2670)               96.0% (814 of 848)
 ======================  ======================  ======================
 
-Unit tests alone leave ``cla_top.sv`` without points, which fails the
-target, so at least one top-level test must run. ``cla_tree_count.sv``
-changed between the unit and the top-level builds of that run, so its row in
-the last line counts the top-level data only. Every test passed but
-``upd_ctr_pass``, whose testbench had changed after that build; rebuilt, it
-passes in Verilator too. The tests check their own cover
-points (see :doc:`test_plan`), so each passing test also hit those. The
-other top-level tests have not been run in Verilator with coverage.
+Both figures are above the 90% target. They are lower bounds of the whole
+list, because more tests can only reach more points. By file:
+
+======================  ===================  =================
+File                    Lines                Branches
+======================  ===================  =================
+cla_bkt.sv              100.0% (145 of 145)  100.0% (56 of 56)
+cla_bkt_stage.sv        100.0% (49 of 49)    100.0% (16 of 16)
+cla_csr.sv              97.9% (279 of 285)   86.6% (97 of 112)
+cla_csr_count.sv        100.0% (24 of 24)    62.5% (5 of 8)
+cla_ctr.sv              100.0% (245 of 245)  98.9% (89 of 90)
+cla_ecc.sv              96.7% (176 of 182)   92.6% (50 of 54)
+cla_gen.sv              100.0% (159 of 159)  100.0% (52 of 52)
+cla_key.sv              100.0% (41 of 41)    100.0% (4 of 4)
+cla_ovf.sv              100.0% (146 of 146)  100.0% (44 of 44)
+cla_ovf_entry.sv        100.0% (25 of 25)    100.0% (6 of 6)
+cla_ovf_syndrome.sv     100.0% (8 of 8)      100.0% (2 of 2)
+cla_res.sv              100.0% (153 of 153)  100.0% (38 of 38)
+cla_res_action.sv       100.0% (91 of 91)    100.0% (38 of 38)
+cla_rule_match.sv       100.0% (27 of 27)    no points
+cla_top.sv              100.0% (8 of 8)      no points
+cla_tree.sv             100.0% (175 of 175)  97.8% (45 of 46)
+cla_tree_count.sv       100.0% (95 of 95)    85.7% (12 of 14)
+cla_tree_leaf.sv        100.0% (75 of 75)    95.8% (23 of 24)
+cla_tree_level.sv       100.0% (195 of 195)  100.0% (46 of 46)
+cla_upd.sv              100.0% (16 of 16)    100.0% (8 of 8)
+cla_upd_cpl.sv          100.0% (178 of 178)  100.0% (62 of 62)
+cla_upd_exec.sv         99.4% (169 of 170)   97.4% (37 of 38)
+cla_upd_fetch.sv        98.8% (79 of 80)     96.9% (31 of 32)
+common/cla_delay.sv     100.0% (6 of 6)      100.0% (2 of 2)
+common/cla_ecc_enc.sv   100.0% (3 of 3)      no points
+common/cla_ecc_fix.sv   100.0% (6 of 6)      75.0% (3 of 4)
+common/cla_ecc_syn.sv   100.0% (3 of 3)      50.0% (1 of 2)
+common/cla_fifo.sv      100.0% (43 of 43)    96.9% (31 of 32)
+common/cla_ram_1r1w.sv  100.0% (11 of 11)    87.5% (7 of 8)
+common/cla_ram_sp.sv    100.0% (26 of 26)    90.0% (9 of 10)
+======================  ===================  =================
+
+The points left unreached, with their reasons:
+
+* ``cla_csr.sv``: clearing the lookup, hit and miss counters by a write
+  (lines 627 to 638 and the branches at 647 to 649). No test writes these
+  registers, and the register unit testbench ties the statistics inputs
+  low, so this is a gap in the tests. The other unreached branches are CSR
+  writes with some strobe bits low (``merge`` and the register fields at 527
+  to 584), a write answered ``SLVERR`` and the carry into the upper half of
+  a 64-bit count, which needs 2^32 events. Tests that write with partial
+  strobes and to unmapped addresses (``csr_first_cycle``, ``key_profiles``,
+  ``host_errors``) were not in this measurement.
+* ``cla_csr_count.sv``: the saturation of a 64-bit event count, which no
+  simulation can reach.
+* ``cla_ctr.sv`` (86), ``cla_ecc.sv`` (90 to 96 and 161 to 163) and
+  ``cla_tree_count.sv`` (199 and 200): an ``if`` or ``case`` arm whose body
+  is a ``return``. Verilator 5.052 counts no hit on such an arm, whether it
+  runs or not, as a small case of our own showed: a ``case`` of three
+  ``return`` arms called 21 times counted zero on every arm. These functions
+  do run in every scrub pass and lookup, so the points are lost to the tool.
+* ``cla_tree.sv`` (510) and ``cla_tree_leaf.sv`` (176): a node read that
+  names no level of the build, and a corrected leaf word on a walk that had
+  no correction before it. The tree unit tests reach every other line of both files.
+* ``cla_upd_exec.sv``: the ``default`` arm of a state register whose four
+  states are all named, and ``run`` dropping in the one cycle between
+  ``S_IDLE`` and ``S_CHECK``. ``cla_upd_fetch.sv``: a flush while a read
+  address waits for ``arready``.
+* ``cla_ecc_fix.sv``, ``cla_ecc_syn.sv`` and ``cla_fifo.sv`` (186): branches
+  of assertion code that only unknown inputs or a broken FIFO take.
+  ``cla_ram_sp.sv`` and ``cla_ram_1r1w.sv``: the read of an address past the
+  array, which the address widths of this build cannot form.
+
+The build of this measurement had the cover points but not yet the two
+edges at the end of ``finish_test``, and its copies of the scoreboard counts
+started from random values. A point of an invariant check could therefore
+show one false hit in the first cycle of a test, and ``c_counter_sums`` could
+not be reached at all. Below, a point counts as reached by a test only with
+two hits or more in that test, or with any hit for the points inside the
+design, which had neither fault. The target itself, with the fixed
+testbench, counts every hit.
+
+=============================  ===============================================
+Cover point                    Reached by (hits)
+=============================  ===============================================
+``c_commit_backpressure``      Not reached. ``commit_both_live`` places its
+                               ``COMMIT`` while only generation 1 is held and
+                               sends generation 0 keys after it, so the two
+                               counts are never both non-zero at the flip
+``c_ctr_hit_clear_hit``        Pending (``ctr_repeat_hits`` running)
+``c_wildcard_depth_one``       Pending
+``c_scrub_host_race``          ``scrub_host_race`` (5),
+                               ``scrub_host_race_seed90`` (6)
+``c_bucket_error_mid_burst``   Pending
+``c_result_generation``        ``commit_both_live`` (40)
+``c_result_order``             Every test, for example ``throughput_200k``
+                               (19,999)
+``c_interlock_checked``        ``commit_both_live`` (8), ``scrub_host_race``
+                               (24), ``scrub_host_race_seed90`` (24)
+``c_counter_sums``             Not measured (see above)
+=============================  ===============================================
 
 Builds in CI
 ------------
