@@ -520,8 +520,10 @@ Top-level tests alone   93.6% (2488 of 2658)    89.7% (752 of 838)
 Both                    99.5% (2656 of 2670)    96.0% (814 of 848)
 ======================  ======================  ======================
 
-Both figures of the two together are above the 90% target, and unit tests alone leave ``cla_top.sv`` without points, which fails the target. The figures are lower bounds of the whole
-list, because more tests can only reach more points. By file:
+Together they are above the 90% target. Unit tests alone leave
+``cla_top.sv`` without points, which fails the target. The figures are lower
+bounds for the whole list, because more tests can only reach more points.
+By file:
 
 ======================  ===================  =================
 File                    Lines                Branches
@@ -566,9 +568,9 @@ The points left unreached, with their reasons:
   low, so this is a gap in the tests. The other unreached branches are CSR
   writes with some strobe bits low (``merge`` and the register fields at 527
   to 584), a write answered ``SLVERR`` and the carry into the upper half of
-  a 64-bit count, which needs 2^32 events. Tests that write with partial
-  strobes and to unmapped addresses (``csr_first_cycle``, ``key_profiles``,
-  ``host_errors``) were not in this measurement.
+  a 64-bit count, which needs 2^32 events. The tests that write with
+  partial strobes and to unmapped addresses (``csr_first_cycle`` among
+  them) were not in this measurement.
 * ``cla_csr_count.sv``: the saturation of a 64-bit event count, which no
   simulation can reach.
 * ``cla_ctr.sv`` (86), ``cla_ecc.sv`` (90 to 96 and 161 to 163) and
@@ -579,7 +581,8 @@ The points left unreached, with their reasons:
   do run in every scrub pass and lookup, so the points are lost to the tool.
 * ``cla_tree.sv`` (510) and ``cla_tree_leaf.sv`` (176): a node read that
   names no level of the build, and a corrected leaf word on a walk that had
-  no correction before it. The tree unit tests reach every other line of both files.
+  no correction before it. The tree unit tests reach every other line of
+  both files.
 * ``cla_upd_exec.sv``: the ``default`` arm of a state register whose four
   states are all named, and ``run`` dropping in the one cycle between
   ``S_IDLE`` and ``S_CHECK``. ``cla_upd_fetch.sv``: a flush while a read
@@ -587,7 +590,7 @@ The points left unreached, with their reasons:
 * ``cla_ecc_fix.sv``, ``cla_ecc_syn.sv`` and ``cla_fifo.sv`` (186): branches
   of assertion code that only unknown inputs or a broken FIFO take.
   ``cla_ram_sp.sv`` and ``cla_ram_1r1w.sv``: the read of an address past the
-  array, which the address widths of this build cannot form.
+  array, which no unit issues.
 
 The build of this measurement had the cover points but not yet the two
 edges at the end of ``finish_test``, and its copies of the scoreboard counts
@@ -606,7 +609,10 @@ Cover point                    Reached by (hits)
                                sends generation 0 keys after it, so the two
                                counts are never both non-zero at the flip
 ``c_ctr_hit_clear_hit``        ``ctr_repeat_hits`` (25)
-``c_wildcard_depth_one``       Not established. Every test so far shows one hit, the false one of the first cycle, and ``builder_update_seed43`` (the ``wildcard_push`` case) had not finished
+``c_wildcard_depth_one``       Not established. Each test that ended shows
+                               one hit at most, which may be the false one,
+                               and ``builder_update_seed43`` (the
+                               ``wildcard_push`` case) had not finished
 ``c_scrub_host_race``          ``scrub_host_race`` (5),
                                ``scrub_host_race_seed90`` (6)
 ``c_bucket_error_mid_burst``   ``ecc_burst`` (6,690)
