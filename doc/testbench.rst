@@ -504,19 +504,20 @@ target was stopped there. The unit pass was then run by hand with the
 target's own command, and all 65 unit tests passed in 2,124 s on three
 jobs. After that, the same build ran the top-level tests that reach the cover
 points of the corner cases, three at a time and with the command lines of
-the target. ``ecc_burst`` (602 s) and ``ctr_repeat_hits`` (619 s) passed,
-and ``finding2_commit_backpressure``, ``builder_update_seed43`` and
-``finding12_back_to_back_commit`` were still running when the measurement
-was closed. The other 43 top-level tests of the list did not run.
+the target. ``ecc_burst`` (602 s), ``ctr_repeat_hits`` (619 s) and
+``builder_update_seed43`` (578 s) passed, and
+``finding2_commit_backpressure`` and ``finding12_back_to_back_commit`` were
+still running when the measurement was closed. The other 43 top-level tests
+of the list did not run.
 
-With the data of the 65 unit tests and the six top-level tests that
+With the data of the 65 unit tests and the seven top-level tests that
 passed, ``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
 ======================  ======================  ======================
 Unit tests alone        99.2% (2640 of 2662)    95.4% (809 of 848)
-Top-level tests alone   93.6% (2488 of 2658)    89.7% (752 of 838)
+Top-level tests alone   93.7% (2490 of 2658)    90.1% (755 of 838)
 Both                    99.5% (2656 of 2670)    96.0% (814 of 848)
 ======================  ======================  ======================
 
@@ -609,17 +610,17 @@ Cover point                    Reached by (hits)
                                sends generation 0 keys after it, so the two
                                counts are never both non-zero at the flip
 ``c_ctr_hit_clear_hit``        ``ctr_repeat_hits`` (25)
-``c_wildcard_depth_one``       Not established. Each test that ended shows
-                               one hit at most, which may be the false one,
-                               and ``builder_update_seed43`` (the
-                               ``wildcard_push`` case) had not finished
+``c_wildcard_depth_one``       ``builder_update_seed43`` (1,711), the
+                               ``wildcard_push`` case
 ``c_scrub_host_race``          ``scrub_host_race`` (5),
                                ``scrub_host_race_seed90`` (6)
 ``c_bucket_error_mid_burst``   ``ecc_burst`` (6,690)
-``c_result_generation``        ``commit_both_live`` (40)
+``c_result_generation``        ``builder_update_seed43`` (2,484),
+                               ``commit_both_live`` (40)
 ``c_result_order``             Every test, for example ``throughput_200k``
                                (19,999)
-``c_interlock_checked``        ``commit_both_live`` (8), ``scrub_host_race``
+``c_interlock_checked``        ``builder_update_seed43`` (1,571),
+                               ``commit_both_live`` (8), ``scrub_host_race``
                                (24), ``scrub_host_race_seed90`` (24)
 ``c_counter_sums``             Not measured (see above)
 =============================  ===============================================
