@@ -504,20 +504,19 @@ target was stopped there. The unit pass was then run by hand with the
 target's own command, and all 65 unit tests passed in 2,124 s on three
 jobs. After that, the same build ran the top-level tests that reach the cover
 points of the corner cases, three at a time and with the command lines of
-the target. ``ecc_burst`` (602 s), ``ctr_repeat_hits`` (619 s) and
-``builder_update_seed43`` (578 s) passed, and
-``finding2_commit_backpressure`` and ``finding12_back_to_back_commit`` were
-still running when the measurement was closed. The other 43 top-level tests
-of the list did not run.
+the target. ``ecc_burst`` (602 s), ``ctr_repeat_hits`` (619 s),
+``builder_update_seed43`` (578 s), ``finding2_commit_backpressure`` (1,300
+s), ``finding12_back_to_back_commit`` (738 s) and ``key_profiles`` (367 s)
+passed. The other 42 top-level tests of the list did not run.
 
-With the data of the 65 unit tests and the seven top-level tests that
+With the data of the 65 unit tests and the ten top-level tests that
 passed, ``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
 ======================  ======================  ======================
 Unit tests alone        99.2% (2640 of 2662)    95.4% (809 of 848)
-Top-level tests alone   93.7% (2490 of 2658)    90.1% (755 of 838)
+Top-level tests alone   94.2% (2505 of 2658)    91.1% (763 of 838)
 Both                    99.5% (2656 of 2670)    96.0% (814 of 848)
 ======================  ======================  ======================
 
@@ -605,10 +604,9 @@ testbench, counts every hit.
 =============================  ===============================================
 Cover point                    Reached by (hits)
 =============================  ===============================================
-``c_commit_backpressure``      Not reached. ``commit_both_live`` places its
-                               ``COMMIT`` while only generation 1 is held and
-                               sends generation 0 keys after it, so the two
-                               counts are never both non-zero at the flip
+``c_commit_backpressure``      ``finding12_back_to_back_commit`` (1). Not
+                               ``commit_both_live``, which places its
+                               ``COMMIT`` while only generation 1 is held
 ``c_ctr_hit_clear_hit``        ``ctr_repeat_hits`` (25)
 ``c_wildcard_depth_one``       ``builder_update_seed43`` (1,711), the
                                ``wildcard_push`` case
@@ -616,6 +614,8 @@ Cover point                    Reached by (hits)
                                ``scrub_host_race_seed90`` (6)
 ``c_bucket_error_mid_burst``   ``ecc_burst`` (6,690)
 ``c_result_generation``        ``builder_update_seed43`` (2,484),
+                               ``finding12_back_to_back_commit`` (1,165),
+                               ``finding2_commit_backpressure`` (790),
                                ``commit_both_live`` (40)
 ``c_result_order``             Every test, for example ``throughput_200k``
                                (19,999)
