@@ -256,6 +256,8 @@ FORMAL_TIMEOUT ?= 900
 MUTANT_TABLE   := dv/mutants/mutants.txt
 MUTANT_DIR     := build/mutants/$(BUILD_NAME)
 MUTANT_TIMEOUT ?= 300
+# MUTANT_PER_UNIT=N runs the first N rows of each unit, for a shorter run
+MUTANT_PER_UNIT ?=
 
 .PHONY: formal mutants
 
@@ -267,4 +269,5 @@ mutants: venv cases
 	@$(HOST_PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(TEST_LIST) \
 	  --rtl $(RTL_F) --macros $(MACRO_F) --driver "$(SIM_DRIVER_$(SIM))" \
 	  --out $(MUTANT_DIR) $(addprefix --param ,$(TOP_PARAMS)) \
-	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_PER_UNIT),--per-unit $(MUTANT_PER_UNIT))

@@ -129,8 +129,9 @@ def prove_equivalent(row, out, rtl_list, mutant_list, prover, timeout):
     return True, f"{module} proved unchanged at {'; '.join(proved)}"
 
 
-def select(rows, units, ids, unit_names):
-    """Active rows, narrowed to the ids and units asked for."""
+def select(rows, units, ids, unit_names, per_unit=0):
+    """Active rows, narrowed to the ids and units asked for, and to the first
+    per_unit rows of each unit when that is set."""
     chosen = [row for row in rows if units.get(row["unit"], False)]
     problems = []
     if ids:
@@ -141,6 +142,14 @@ def select(rows, units, ids, unit_names):
         unknown = sorted(set(unit_names) - set(units))
         problems += [f"no unit {name} in the table" for name in unknown]
         chosen = [row for row in chosen if row["unit"] in unit_names]
+    if per_unit > 0:
+        taken = {}
+        kept = []
+        for row in chosen:
+            taken[row["unit"]] = taken.get(row["unit"], 0) + 1
+            if taken[row["unit"]] <= per_unit:
+                kept.append(row)
+        chosen = kept
     return chosen, problems
 
 
@@ -189,6 +198,8 @@ def main():
                         help="comma-separated row ids to run (default all)")
     parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""),
                         help="comma-separated units to run (default all active)")
+    parser.add_argument("--per-unit", type=int, default=0,
+                        help="run only the first N rows of each unit (default all)")
     args = parser.parse_args()
 
     out = (ROOT / args.out).resolve()
@@ -199,13 +210,13 @@ def main():
     tests = {test["name"]: test for test in tests}
     ids = {name for name in args.ids.split(",") if name}
     unit_names = {name for name in args.units.split(",") if name}
-    active, problems = select(rows, units, ids, unit_names)
+    active, problems = select(rows, units, ids, unit_names, args.per_unit)
     checks_failed = 0
     for message in errors + [f"{where}: {message}" for where, message in test_errors] + problems:
         print(f"FAIL {message}")
         checks_failed += 1
 
-    partial = bool(ids or unit_names)
+    partial = bool(ids or unit_names or args.per_unit > 0)
     print(f"Running {len(active)} mutants of {sum(units.values())} active units "
           f"({len(rows)} rows in the table{', a partial run' if partial else ''})", flush=True)
     for row in rows:
