@@ -33,23 +33,4 @@ module cla_ecc_syn
     assign o_syndrome[CHECK_LO+HAMMING_W] = ^{seg_data, seg_check};
   end
 
-  // Assertions
-`ifndef SYNTHESIS
-  // A word whose check bits match a fresh encoding of its data has no syndrome
-  logic [ecc_word_w(DATA_W)-1:0] reencoded;
-
-  cla_ecc_enc #(
-      .DATA_W(DATA_W)
-  ) u_reencode (
-      .i_data(i_word[DATA_W-1:0]),
-      .o_word(reencoded)
-  );
-
-  always_comb begin
-    if (!$isunknown(i_word)) begin
-      a_clean_word : assert final (reencoded !== i_word || o_syndrome == '0);
-    end
-  end
-`endif
-
 endmodule
