@@ -259,7 +259,16 @@ MUTANT_TIMEOUT ?= 300
 # MUTANT_PER_UNIT=N runs the first N rows of each unit, for a shorter run
 MUTANT_PER_UNIT ?=
 
-.PHONY: formal mutants
+.PHONY: formal mutants release
+
+# Checks that left .ci/run for its time limit, run before each release: the
+# whole mutant table and the longer lists of the other builds
+RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
+	ovf_directed ovf_range ovf_epochs
+RELEASE_SHIPPED := $(RELEASE_SHORT) host_write_rate_seed30 host_write_rate_seed31 \
+	throughput_200k ctr_read_clear_traffic ctr_repeat_hits finding2_commit_backpressure \
+	finding7_fifo ecc_lookup_single random_lookup_seed41 builder_update_seed43
+RELEASE_KEYS    := throughput_200k:+KEYS=20000
 
 formal:
 	@$(HOST_PYTHON) formal/run.py --out $(FORMAL_DIR) --jobs $(JOBS) \
@@ -271,3 +280,17 @@ mutants: venv cases
 	  --out $(MUTANT_DIR) $(addprefix --param ,$(TOP_PARAMS)) \
 	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(MUTANT_PER_UNIT),--per-unit $(MUTANT_PER_UNIT))
+
+release: venv
+	@status=0; \
+	$(MAKE) --no-print-directory mutants MUTANT_TIMEOUT=900 || status=1; \
+	$(MAKE) --no-print-directory test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 \
+	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 || status=1; \
+	$(MAKE) --no-print-directory test PROFILE=ipv6 NUM_TREES=8 NODE_STAGES=20 BUCKET_STAGES=16 \
+	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 \
+	  TEST_TIMEOUT=1800 || status=1; \
+	$(MAKE) --no-print-directory test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2 \
+	  OVF_ENTRIES=0 TESTS="$(RELEASE_SHORT) unit:*" SKIP=ovf_directed SKIP_REPEATS=1 || status=1; \
+	$(MAKE) --no-print-directory test NUM_TREES=8 OVF_ENTRIES=512 \
+	  TESTS="$(RELEASE_SHORT) unit:*" SKIP_REPEATS=1 || status=1; \
+	exit $$status

@@ -444,55 +444,61 @@ other top-level tests have not been run in Verilator with coverage.
 Builds in CI
 ------------
 
-``.ci/run`` runs the whole list on the default build and a reduced list on
-three others. The build of 20 levels and the largest corner build (``ipv6``,
-eight trees, 20 levels, 16 stages) run the short list, the tests whose
-outcome depends on depth, tree count or key layout, and the unit tests that
-take their parameters. The two other corner builds run the short list and
-those unit tests. The ``ipv6`` build of eight trees at the default depths is
-linted and read by synthesis lint but not simulated in CI, because the
-largest corner build has its layout and tree count at the largest depths.
-The other builds run ``throughput_200k`` with 20,000 keys
-(``+KEYS=20000``) where the default build runs 200,000, because the
-pipeline reaches its steady state within a few hundred keys.
+``.ci/run`` must end within CI's limit of 120 minutes on a machine of two
+cores, and we aim at 75 so that later checks fit. It runs the whole list on
+the default build and a reduced list on four others. Each reduced list holds
+the tests whose outcome depends on what that build changes, and the unit
+tests whose testbench takes its parameters or its key layout. The ``ipv6``
+build of eight trees at the default depths is linted and read by synthesis
+lint but not simulated in CI, because the largest corner build has its layout
+and tree count at the largest depths.
+
+=====================================  ==========================================
+Build                                  List in CI
+=====================================  ==========================================
+ipv4, 4 trees, 12 levels, 8 stages     Whole list
+ipv4, 1 tree, 20 levels, 16 stages     Short list, the depth list below and
+                                       unit tests
+ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
+                                       lint only)
+min, 1 tree, 4 levels, 2 stages,       Short list and unit tests
+no overflow bank
+ipv4, 8 trees, 512 overflow entries    Short list, ``ovf_directed`` and unit
+                                       tests
+ipv6, 8 trees, 20 levels, 16 stages    Short list, the layout list below and
+                                       unit tests
+=====================================  ==========================================
+
+The short list is ``four_rule``, ``random_lookup`` and ``latency``, which
+walk every tree and bucket stage and check the pipeline length. The build of
+20 levels adds the tests that depend on depth: the table builder at that
+depth (``builder_update``, ``random_lookup_seed41``), the write rate with and
+without counter reads (``host_write_rate`` and its seeds 30 and 31), the full
+rate (``throughput_200k``), the counter pipeline and result FIFO under
+traffic (``ctr_read_clear_traffic``, ``finding7_fifo``) and an ECC lookup
+(``ecc_lookup_single``). The largest corner build adds the tests that depend
+on the ``ipv6`` layout and on eight trees: a larger builder table
+(``builder_update_seed43``), the write rate with counter reads
+(``host_write_rate_seed30``) and the range fields of the overflow bank
+(``ovf_range``). The other builds run ``throughput_200k`` with 20,000 keys
+(``+KEYS=20000``) where the default build runs 200,000, because the pipeline
+reaches its steady state within a few hundred keys.
+
+The rest of the list runs on the default build only: the scrub passes take
+about two million cycles on every build, the ring protocol sits in the
+command engine alone, the key profiles in ``cla_key`` alone, and the other
+tests check behaviour that the build parameters do not change. The longer
+lists that these builds ran in CI before (the short list with
+``builder_update``, ``host_write_rate`` and the ``ovf_`` tests, and on the
+20-level and largest builds the counter, credit and ECC tests as well) now
+run in ``make release``, with the whole mutant table. CI runs the first two
+rows of each unit of the mutant table (``MUTANT_PER_UNIT=2``).
 
 A unit test whose testbench top takes none of the parameters that differ from
 the default build, on the same key layout, would repeat the default run with
 the same sources, parameters and seed, and so would a Python test, which takes
 no build parameter. ``make test SKIP_REPEATS=1`` reports such a test as
 ``SKIP`` with that reason instead of running it again.
-
-=====================================  ==========================================
-Build                                  List
-=====================================  ==========================================
-ipv4, 4 trees, 12 levels, 8 stages     Whole list
-ipv4, 1 tree, 20 levels, 16 stages     Short list, the shipped-build list below
-                                       and unit tests
-ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
-                                       lint only)
-min, 1 tree, 4 levels, 2 stages,       Short list but ``ovf_directed`` (its tree
-no overflow bank                       rules need four bucket stages), and unit
-                                       tests
-ipv4, 8 trees, 512 overflow entries    Short list and unit tests
-ipv6, 8 trees, 20 levels, 16 stages    Short list, the shipped-build list below
-                                       and unit tests
-=====================================  ==========================================
-
-The short list is ``four_rule``, ``random_lookup``, ``builder_update``,
-``latency``, ``host_write_rate``, ``ovf_directed``, ``ovf_range`` and
-``ovf_epochs``. The shipped-build list adds the write rate with counter
-reads (``host_write_rate_seed30`` and ``_seed31``), ``throughput_200k``,
-the counter pipeline under traffic (``ctr_read_clear_traffic``,
-``ctr_repeat_hits``), the result FIFO and credits
-(``finding2_commit_backpressure``, ``finding7_fifo``), an ECC lookup
-(``ecc_lookup_single``) and the larger builder tables
-(``random_lookup_seed41``, ``builder_update_seed43``). The rest of the list
-runs on the default build only: the scrub passes take about two million
-cycles on every build, the ring protocol sits in the command engine alone
-and the key profiles in ``cla_key`` alone, and the other tests check
-behaviour that the build parameters do not change. ``.ci/run`` aims at half
-an hour on eight cores, so the reduced lists are the price of also running
-the mutants there.
 
 ``make test`` starts the longest tests first, in the order of the times in
 ``dv/tests/durations.txt``. A test missing there counts as long. Every run
