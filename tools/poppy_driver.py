@@ -112,7 +112,11 @@ def main():
 
     # One thread a run, because the batch already runs a row on every core.
     # Extra threads per run nearly doubled the wall time of the top-level tests.
+    # A run ends at its 100th error: one error already fails it, and a mutant
+    # that trips an assertion on every cycle printed gigabytes before its
+    # test ended.
     command = [args.poppy, "batch", "--plain", "--threads", "1", "--build-threads", "1",
+               "--stop-after-errors", "100",
                "--lanes", str(lanes), "--out", str(batch),
                "-j", str(args.jobs), "--timeout", str(args.timeout),
                "--compile-timeout", str(args.build_timeout)]
