@@ -86,7 +86,7 @@ all: lint test elab
 # Lint
 
 # The builds run LINT_JOBS at a time in list order, which starts the slowest.
-# Verilator needs about 5.5 GB on the ipv6 build and 2.3 GB on the others.
+# Verilator needs about 4.7 GB on the ipv6 build and 1.9 GB on the default one.
 LINT_JOBS ?= $(JOBS)
 
 lint:
@@ -309,8 +309,19 @@ FORMAL_TOP_TIMEOUT ?= 2400
 MUTANT_TABLE   := dv/mutants/mutants.txt
 MUTANT_DIR     := build/mutants/$(BUILD_NAME)
 MUTANT_TIMEOUT ?= 300
+# MUTANT_PER_UNIT=N runs the first N rows of each unit, for a shorter run
+MUTANT_PER_UNIT ?=
 
-.PHONY: formal formal-top mutants
+.PHONY: formal formal-top mutants release
+
+# Checks that left .ci/run for its time limit, run before each release: the
+# whole mutant table and the longer lists of the other builds
+RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
+	ovf_directed ovf_range ovf_epochs
+RELEASE_SHIPPED := $(RELEASE_SHORT) host_write_rate_seed30 host_write_rate_seed31 \
+	throughput_200k ctr_read_clear_traffic ctr_repeat_hits finding2_commit_backpressure \
+	finding7_fifo ecc_lookup_single random_lookup_seed41 builder_update_seed43
+RELEASE_KEYS    := throughput_200k:+KEYS=20000
 
 formal:
 	@$(HOST_PYTHON) formal/run.py --out $(FORMAL_DIR) --jobs $(JOBS) \
@@ -325,4 +336,19 @@ mutants: venv cases
 	@$(HOST_PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(TEST_LIST) \
 	  --rtl $(RTL_F) --macros $(MACRO_F) --driver "$(SIM_DRIVER_$(SIM))" \
 	  --out $(MUTANT_DIR) $(addprefix --param ,$(TOP_PARAMS)) \
-	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_PER_UNIT),--per-unit $(MUTANT_PER_UNIT))
+
+release: venv
+	@status=0; \
+	$(MAKE) --no-print-directory mutants MUTANT_TIMEOUT=900 || status=1; \
+	$(MAKE) --no-print-directory test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 \
+	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 || status=1; \
+	$(MAKE) --no-print-directory test PROFILE=ipv6 NUM_TREES=8 NODE_STAGES=20 BUCKET_STAGES=16 \
+	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 \
+	  TEST_TIMEOUT=1800 || status=1; \
+	$(MAKE) --no-print-directory test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2 \
+	  OVF_ENTRIES=0 TESTS="$(RELEASE_SHORT) unit:*" SKIP=ovf_directed SKIP_REPEATS=1 || status=1; \
+	$(MAKE) --no-print-directory test NUM_TREES=8 OVF_ENTRIES=512 \
+	  TESTS="$(RELEASE_SHORT) unit:*" SKIP_REPEATS=1 || status=1; \
+	exit $$status
