@@ -83,7 +83,6 @@ task automatic test_ovf_directed();
   ovf_read_count();
   set_default_action('h1f1);
   check(BUCKET_STAGES >= 4, "ovf_directed needs four bucket stages");
-  check(ovf_count == 0 || ovf_count >= 10, "ovf_directed needs no bank or at least ten entries");
 
   // Tree rules in tree 0, generation 1
   rules.push_back(ovf_rule(10, 10, 100, 109, 'h110));
@@ -139,12 +138,15 @@ task automatic test_ovf_directed();
   if (ovf_count > 0) begin
     tb_desc probe;
     bit [511:0] want;
-    probe = host_parse(ovf_line(entries[8], bank[8], 0, 1'b1));
-    probe.build_data();
-    want = probe.data_a;
-    want[host_width(TBL_SLOT)] = 1'b1;
-    host_expect_word(TBL_OVF, 0, 1'b0, 0, entries[8], want,
-                     "OVF entry visible in generation 0 only");
+    // Entry 8 lies past a bank of eight, whose write of it was refused
+    if (entries[8] < ovf_count) begin
+      probe = host_parse(ovf_line(entries[8], bank[8], 0, 1'b1));
+      probe.build_data();
+      want = probe.data_a;
+      want[host_width(TBL_SLOT)] = 1'b1;
+      host_expect_word(TBL_OVF, 0, 1'b0, 0, entries[8], want,
+                       "OVF entry visible in generation 0 only");
+    end
     probe = host_parse(ovf_line(last, bank[7], 1, 1'b1));
     probe.build_data();
     want = probe.data_a;
