@@ -9,10 +9,30 @@ package cla_pkg;
   localparam int unsigned MAX_TREES = 8;
   localparam int unsigned MAX_NODE_STAGES = 20;
   localparam int unsigned MAX_BUCKET_STAGES = 16;
+
+  // Table depths. A build define may shrink them for the layout build, and
+  // the index widths below stay those of the full depths.
+`ifdef CLA_NODES_PER_TREE
+  localparam int unsigned NODES_PER_TREE = `CLA_NODES_PER_TREE;
+`else
   localparam int unsigned NODES_PER_TREE = 4096;
+`endif
+`ifdef CLA_LEAVES_PER_TREE
+  localparam int unsigned LEAVES_PER_TREE = `CLA_LEAVES_PER_TREE;
+`else
   localparam int unsigned LEAVES_PER_TREE = 8192;
+`endif
+`ifdef CLA_RULE_SLOTS
+  localparam int unsigned RULE_SLOTS = `CLA_RULE_SLOTS;
+`else
   localparam int unsigned RULE_SLOTS = 49152;
+`endif
+`ifdef CLA_ACTIONS
+  localparam int unsigned ACTIONS = `CLA_ACTIONS;
+`else
   localparam int unsigned ACTIONS = 8192;
+`endif
+
   localparam int unsigned NUM_PROFILES = 8;
   localparam int unsigned HDR_W = 512;
   localparam int unsigned KEY_MAX_W = 320;
