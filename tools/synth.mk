@@ -5,6 +5,8 @@ SYNTH_DIR    := build/synth/$(BUILD_NAME)
 SYNTH_SDC    := syn/cla_top.sdc
 SYNTH_GROUPS := syn/cla_top_paths.tcl
 SYNTH_PATHS  ?= 20
+# Stages for the equivalence proof, written when set
+SYNTH_STAGES ?=
 
 # ASAP7 RVT cells at SS, then the macros. The first library sets the time
 # unit (ps), so the macros, whose Liberty files count in ns, come last.
@@ -17,8 +19,8 @@ SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(MACRO_MODULE
 SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_ARGS = -top $(TOP) -rtl $(RTL_F) -sdc $(SYNTH_SDC) -groups $(SYNTH_GROUPS) \
-	-out $(SYNTH_DIR) -threads $(JOBS) -paths $(SYNTH_PATHS) \
-	$(addprefix -param ,$(TOP_PARAMS)) \
+	-out $(SYNTH_DIR) -threads $(JOBS) -paths $(SYNTH_PATHS) $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) \
+	$(addprefix -param ,$(TOP_PARAMS)) $(addprefix -define ,$(BUILD_DEFINES)) \
 	$(addprefix -lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)')
 

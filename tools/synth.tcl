@@ -9,6 +9,8 @@ set threads 1
 set path_count 20
 set libs {}
 set params {}
+set defines {}
+set stages ""
 set dont_use {}
 
 foreach {option value} $argv {
@@ -22,6 +24,8 @@ foreach {option value} $argv {
     -paths    { set path_count $value }
     -lib      { lappend libs $value }
     -param    { lappend params $value }
+    -define   { lappend defines $value }
+    -stages   { set stages $value }
     -dont_use { lappend dont_use $value }
     default   { error "unknown option $option" }
   }
@@ -71,13 +75,21 @@ set read_options [list -top $top]
 foreach param $params {
   lappend read_options -parameter $param
 }
+foreach define $defines {
+  lappend read_options -define $define
+}
 read_rtl {*}$read_options [read_file_list $rtl_list]
 
 # No reset tree exists before placement, so the constraints cut the reset here
 set untimed_reset 1
 read_sdc $sdc
 
-synthesize
+# The stages guide the equivalence proof and leave the netlist as it is
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
 
 # Full reports
@@ -130,6 +142,7 @@ set failing [llength $failing_lines]
 set summary {}
 lappend summary "top $top"
 lappend summary "parameters $params"
+if {[llength $defines] > 0} { lappend summary "defines $defines" }
 lappend summary "cells $result(cells)"
 lappend summary "registers $result(registers)"
 lappend summary "area_um2 $result(area)"

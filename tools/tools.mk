@@ -11,7 +11,7 @@ SIM_DRIVER_poppy = $(HOST_PYTHON) tools/poppy_driver.py --poppy $(POPPY)
 # as black boxes, as synthesis will see the macros.
 SYN_LINT = $(GATESYN) lint --top $(TOP) --rules chip --no-latches --portable \
 	--threads $(JOBS) $(addprefix --ours ,$(MACRO_FILES)) \
-	$(addprefix --blackbox ,$(MACRO_MODULES)) $(addprefix -G ,$(TOP_PARAMS)) \
+	$(addprefix --blackbox ,$(MACRO_MODULES)) $(addprefix -G ,$(TOP_PARAMS)) $(addprefix -D ,$(BUILD_DEFINES)) \
 	-f $(RTL_F)
 
 # A warning counts as a finding. The version stamp and the note on input
