@@ -13,8 +13,26 @@ NODE_STAGES   ?= $(DEFAULT_NODE_STAGES)
 BUCKET_STAGES ?= $(DEFAULT_BUCKET_STAGES)
 OVF_ENTRIES   ?= $(DEFAULT_OVF_ENTRIES)
 
+# Memory depths. Only the layout build changes them, through defines that
+# the RTL package and the testbench package read.
+DEPTHS                  := NODES_PER_TREE LEAVES_PER_TREE RULE_SLOTS ACTIONS
+DEFAULT_NODES_PER_TREE  := 4096
+DEFAULT_LEAVES_PER_TREE := 8192
+DEFAULT_RULE_SLOTS      := 49152
+DEFAULT_ACTIONS         := 8192
+NODES_PER_TREE  ?= $(DEFAULT_NODES_PER_TREE)
+LEAVES_PER_TREE ?= $(DEFAULT_LEAVES_PER_TREE)
+RULE_SLOTS      ?= $(DEFAULT_RULE_SLOTS)
+ACTIONS         ?= $(DEFAULT_ACTIONS)
+BUILD_DEFINES := $(strip $(foreach d,$(DEPTHS),$(if $(filter-out $(DEFAULT_$(d)),$($(d))),CLA_$(d)=$($(d)))))
+
+# Reduced build of the layout (make pnr), see the README
+PNR_BUILD := PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=4 OVF_ENTRIES=8 \
+	NODES_PER_TREE=292 LEAVES_PER_TREE=2048 RULE_SLOTS=256 ACTIONS=2048
+
 TOP        := cla_top
-BUILD_NAME := $(PROFILE)-t$(NUM_TREES)-n$(NODE_STAGES)-b$(BUCKET_STAGES)-o$(OVF_ENTRIES)
+BUILD_NAME := $(PROFILE)-t$(NUM_TREES)-n$(NODE_STAGES)-b$(BUCKET_STAGES)-o$(OVF_ENTRIES)$(if \
+	$(BUILD_DEFINES),-d$(NODES_PER_TREE)-$(LEAVES_PER_TREE)-$(RULE_SLOTS)-$(ACTIONS))
 TOP_PARAMS := NUM_TREES=$(NUM_TREES) NODE_STAGES=$(NODE_STAGES) \
 	BUCKET_STAGES=$(BUCKET_STAGES) OVF_ENTRIES=$(OVF_ENTRIES)
 DEFAULT_BUILD_NAME := $(DEFAULT_PROFILE)-t$(DEFAULT_NUM_TREES)-n$(DEFAULT_NODE_STAGES)-b$(DEFAULT_BUCKET_STAGES)-o$(DEFAULT_OVF_ENTRIES)
@@ -24,6 +42,8 @@ DEFAULT_PARAMS := NUM_TREES=$(DEFAULT_NUM_TREES) NODE_STAGES=$(DEFAULT_NODE_STAG
 # Sources
 RTL_F   := rtl/cla_$(PROFILE).f
 MACRO_F := rtl/macros.f
+# File list of the depth defines, read ahead of the RTL by the simulator
+DEFINES_F := $(if $(BUILD_DEFINES),build/defines/$(BUILD_NAME).f)
 MACRO_FILES = $(shell sed -e 's/\#.*//' -e 's://.*::' -e '/^[-+]/d' $(MACRO_F) 2>/dev/null)
 MACRO_MODULES = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z0-9_]\{1,\}\).*/\1/p' \
 	$(MACRO_FILES) 2>/dev/null)
@@ -64,15 +84,17 @@ SLANG        ?= slang
 RUMUR        ?= rumur
 LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
-	$(addprefix -G,$(TOP_PARAMS)) $(LINT_WAIVERS) -f $(RTL_F) -f $(MACRO_F)
-SLANG_LINT = $(SLANG) --top $(TOP) $(addprefix -G ,$(TOP_PARAMS)) -Wextra -Werror \
+	$(addprefix -G,$(TOP_PARAMS)) $(addprefix +define+,$(BUILD_DEFINES)) $(LINT_WAIVERS) \
 	-f $(RTL_F) -f $(MACRO_F)
+SLANG_LINT = $(SLANG) --top $(TOP) $(addprefix -G ,$(TOP_PARAMS)) $(addprefix -D ,$(BUILD_DEFINES)) \
+	-Wextra -Werror -f $(RTL_F) -f $(MACRO_F)
 
 SIM_DRIVER_verilator = $(HOST_PYTHON) dv/tests/verilator_driver.py --verilator $(VERILATOR)
 
 # Team tools: simulator, synthesis and the router
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 LINT_DIR := build/lint/$(BUILD_NAME)
 TEST_DIR := build/test/$(BUILD_NAME)/$(SIM)
@@ -137,7 +159,7 @@ venv: $(VENV)/.done
 # Tables that the table builder makes for the top-level tests of this build
 cases: venv
 	@rm -rf $(CASE_DIR) && mkdir -p $(CASE_DIR)
-	@if $(PYTHON) dv/builder/make_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
+	@if $(BUILD_DEFINES) $(PYTHON) dv/builder/make_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
 	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --ovf-entries $(OVF_ENTRIES) --seed 1 \
 	    --out $(CASE_DIR) > $(CASE_DIR)/make_cases.log 2>&1; then \
 	  echo "PASS cases $(BUILD_NAME)"; \
@@ -146,11 +168,16 @@ cases: venv
 	  tail -5 $(CASE_DIR)/make_cases.log | sed 's/^/  /'; \
 	fi
 
-test: venv cases
+ifneq ($(DEFINES_F),)
+$(DEFINES_F):
+	@mkdir -p $(dir $@) && printf '+define+%s\n' $(BUILD_DEFINES) > $@
+endif
+
+test: venv cases $(DEFINES_F)
 	@$(HOST_PYTHON) dv/tests/regress.py \
 	  --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
 	  --build $(BUILD_NAME) --sim $(SIM) --driver "$(SIM_DRIVER_$(SIM))" \
-	  --out $(TEST_DIR) --rtl $(RTL_F) --rtl $(MACRO_F) \
+	  --out $(TEST_DIR) $(addprefix --rtl ,$(DEFINES_F)) --rtl $(RTL_F) --rtl $(MACRO_F) \
 	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
 	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
@@ -204,7 +231,8 @@ model:
 # Only the folders that these targets write, because build/ may hold
 # other work too
 clean:
-	rm -rf build/lint build/test build/cases build/elab build/model build/synth $(VENV)
+	rm -rf build/lint build/test build/cases build/elab build/model build/synth build/defines \
+	  build/pnr $(VENV)
 
 # Line and branch coverage of rtl/ in Verilator, over the top-level tests in
 # COVERAGE_TOP and the tests of the unit testbenches in COVERAGE_UNITS.
