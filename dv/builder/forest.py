@@ -48,8 +48,8 @@ class TreeBuild:
 
 
 def action_indices(ruleset, region):
-    first = 4096 if region == 1 else 1
-    limit = 4096 if region == 0 else ACTIONS
+    first = ACTIONS // 2 if region == 1 else 1
+    limit = ACTIONS // 2 if region == 0 else ACTIONS
     names = list(ruleset.actions)
     for rule in ruleset.rules:
         if rule.action not in ruleset.actions and rule.action not in names:

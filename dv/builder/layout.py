@@ -1,13 +1,16 @@
 """Key layouts, build geometry and table word widths."""
 
+import os
 from dataclasses import dataclass
 
 PREFIX, RANGE, VALMASK = "prefix", "range", "valmask"
 
-NODES_PER_TREE = 4096
-LEAVES_PER_TREE = 8192
-RULE_SLOTS = 49152
-ACTIONS = 8192
+# The layout build shrinks the memories with the defines of the RTL package,
+# which the Makefile also hands over here
+NODES_PER_TREE = int(os.environ.get("CLA_NODES_PER_TREE", 4096))
+LEAVES_PER_TREE = int(os.environ.get("CLA_LEAVES_PER_TREE", 8192))
+RULE_SLOTS = int(os.environ.get("CLA_RULE_SLOTS", 49152))
+ACTIONS = int(os.environ.get("CLA_ACTIONS", 8192))
 PRIO_W = 16
 RULE_ID_W = 16
 ACTION_IDX_W = 13

@@ -9,6 +9,7 @@ from buckets import merge, BucketError
 from cutting import RankSpace, TreeBuilder, Internal, Leaf
 from descriptors import Descriptor
 from forest import Forest, Options
+from layout import ACTIONS
 from placement import place, PlacementError
 from rules import RuleSet, field_interval
 
@@ -269,7 +270,7 @@ class Table:
         if rule.action in self.actions:
             return
         used = set(self.actions.values())
-        index = next(k for k in range(1, 8192) if k not in used)
+        index = next(k for k in range(1, ACTIONS) if k not in used)
         self.actions[rule.action] = index
         self.records.setdefault(rule.action, index)
         self._emit("ACT_WR", {"index": index, "rec": self.records[rule.action],

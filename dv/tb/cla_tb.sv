@@ -15,7 +15,8 @@ module cla_tb
   localparam int LATENCY = spec_latency(NODE_STAGES, BUCKET_STAGES);
   localparam int FIFO_DEPTH = spec_fifo_depth(NODE_STAGES, BUCKET_STAGES);
   localparam int BUCKETS = spec_buckets(NUM_TREES, BUCKET_STAGES);
-  localparam int CLEAR_CYCLES = 8192;
+  // The memory clear lasts as long as the deepest table
+  localparam int CLEAR_CYCLES = LEAF_COUNT > ACTION_COUNT ? LEAF_COUNT : ACTION_COUNT;
   localparam int MAX_TREES_TB = 8;
 
   // ---------------------------------------------------------------------------

@@ -13,9 +13,29 @@ package cla_tb_pkg;
   localparam int HDR_BITS = 512;
   localparam int TUSER_BITS = 51;
   localparam int NUM_PROFILE_REGS = 8;
+  // Table depths of the specification. The layout build shrinks them with
+  // the same defines as the RTL package.
+`ifdef CLA_NODES_PER_TREE
+  localparam int NODE_COUNT = `CLA_NODES_PER_TREE;
+`else
+  localparam int NODE_COUNT = 4096;
+`endif
+`ifdef CLA_LEAVES_PER_TREE
+  localparam int LEAF_COUNT = `CLA_LEAVES_PER_TREE;
+`else
   localparam int LEAF_COUNT = 8192;
+`endif
+`ifdef CLA_RULE_SLOTS
+  localparam int SLOT_COUNT = `CLA_RULE_SLOTS;
+`else
+  localparam int SLOT_COUNT = 49152;
+`endif
+`ifdef CLA_ACTIONS
+  localparam int ACTION_COUNT = `CLA_ACTIONS;
+`else
   localparam int ACTION_COUNT = 8192;
-  localparam int COUNTER_COUNT = 8192;
+`endif
+  localparam int COUNTER_COUNT = ACTION_COUNT;
 
   // Opcodes, table codes and status codes
   localparam int OPC_NOP = 'h00;
@@ -138,7 +158,7 @@ package cla_tb_pkg;
   endfunction
 
   function automatic int spec_buckets(int num_trees, int bucket_stages);
-    return 49152 / (num_trees * bucket_stages);
+    return SLOT_COUNT / (num_trees * bucket_stages);
   endfunction
 
   function automatic int spec_level_depth(int node_stages, int level);
@@ -146,7 +166,7 @@ package cla_tb_pkg;
     if (level == 0) return 4;
     if (level == 1) return 32;
     if (level == 2) return 128;
-    return (4096 - 164) / (node_stages - 3);
+    return (NODE_COUNT - 164) / (node_stages - 3);
   endfunction
 
   // ---------------------------------------------------------------------------
