@@ -85,7 +85,7 @@ module cla_ctr_bench #(
   localparam int CLEAR_EDGES = int'(ACTIONS);
   localparam int HOT = 8;
   localparam int FILLERS = 64;
-  localparam int FILL_BASE = 4096;
+  localparam int FILL_BASE = int'(ACTIONS) / 2;
   localparam int RET_TIMEOUT = 2000;
   localparam int READY_TIMEOUT = 20000;
   localparam int SHARE_WAIT = 24;

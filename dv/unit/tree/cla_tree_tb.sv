@@ -23,9 +23,24 @@ module cla_tree_tb
   localparam int unsigned CLEAR_CYCLES_MAX = 8400;
   localparam int unsigned OP_TIMEOUT = 2000;
 
-  // Spec constants, restated
+  // Spec constants, restated. The layout build shrinks the depths with the
+  // defines of the RTL package.
+`ifdef CLA_LEAVES_PER_TREE
+  localparam int unsigned SPEC_LEAVES = `CLA_LEAVES_PER_TREE;
+`else
   localparam int unsigned SPEC_LEAVES = 8192;
-  localparam int unsigned SPEC_BUCKETS = 49152 / (NUM_TREES * BUCKET_STAGES);
+`endif
+`ifdef CLA_RULE_SLOTS
+  localparam int unsigned SPEC_SLOTS = `CLA_RULE_SLOTS;
+`else
+  localparam int unsigned SPEC_SLOTS = 49152;
+`endif
+`ifdef CLA_NODES_PER_TREE
+  localparam int unsigned SPEC_NODES = `CLA_NODES_PER_TREE;
+`else
+  localparam int unsigned SPEC_NODES = 4096;
+`endif
+  localparam int unsigned SPEC_BUCKETS = SPEC_SLOTS / (NUM_TREES * BUCKET_STAGES);
   localparam int unsigned ENDPOINT_OFF = 27;
 
   typedef logic [WIDE-1:0] wide_t;
@@ -127,7 +142,7 @@ module cla_tree_tb
     if (level == 0) return 4;
     if (level == 1) return 32;
     if (level == 2) return 128;
-    return (4096 - 164) / (NODE_STAGES - 3);
+    return (SPEC_NODES - 164) / (NODE_STAGES - 3);
   endfunction
 
   function automatic wide_t key_field(input wide_t key, input int unsigned field);
@@ -888,7 +903,7 @@ module cla_tree_tb
     if (malformed_roll(END_ROOT_BAD)) begin
       word[19:18] = 2'b10;
       if (pick(2) == 0) word[17:13] = 5'(NODE_STAGES + pick(32 - NODE_STAGES));
-      else word[12:0] = 13'(depth_of(word[17:13]) + pick(8192 - depth_of(word[17:13])));
+      else word[12:0] = 13'(depth_of(word[17:13]) + pick(SPEC_LEAVES - depth_of(word[17:13])));
     end
     return word;
   endfunction

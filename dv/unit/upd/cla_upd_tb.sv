@@ -604,15 +604,37 @@ module cla_upd_tb #(
     logic [DATA_B_W-1:0] data_b;
   } desc_t;
 
+  // Table depths of the specification, shrunk by the layout build's defines
+`ifdef CLA_NODES_PER_TREE
+  localparam int unsigned SPEC_NODES = `CLA_NODES_PER_TREE;
+`else
+  localparam int unsigned SPEC_NODES = 4096;
+`endif
+`ifdef CLA_LEAVES_PER_TREE
+  localparam int unsigned SPEC_LEAVES = `CLA_LEAVES_PER_TREE;
+`else
+  localparam int unsigned SPEC_LEAVES = 8192;
+`endif
+`ifdef CLA_RULE_SLOTS
+  localparam int unsigned SPEC_SLOTS = `CLA_RULE_SLOTS;
+`else
+  localparam int unsigned SPEC_SLOTS = 49152;
+`endif
+`ifdef CLA_ACTIONS
+  localparam int unsigned SPEC_ACTIONS = `CLA_ACTIONS;
+`else
+  localparam int unsigned SPEC_ACTIONS = 8192;
+`endif
+
   function automatic int unsigned spec_level_depth(input int unsigned level);
     if (level == 0) return 4;
     if (level == 1) return 32;
     if (level == 2) return 128;
-    return (4096 - 164) / (NODE_STAGES - 3);
+    return (SPEC_NODES - 164) / (NODE_STAGES - 3);
   endfunction
 
   function automatic int unsigned spec_buckets();
-    return 49152 / (NUM_TREES * BUCKET_STAGES);
+    return SPEC_SLOTS / (NUM_TREES * BUCKET_STAGES);
   endfunction
 
   function automatic bit node_addr_bad(input desc_hdr_t h);
@@ -630,7 +652,7 @@ module cla_upd_tb #(
         bad = node_addr_bad(h) || (!h.write_a && !h.write_b);
         per_gen = h.write_b;
       end
-      OP_LEAF_WR: bad = h.tree >= NUM_TREES || h.index >= 8192;
+      OP_LEAF_WR: bad = h.tree >= NUM_TREES || h.index >= SPEC_LEAVES;
       OP_RULE_WR: begin
         bad = h.tree >= NUM_TREES || (h.write_a && h.stage >= BUCKET_STAGES) ||
             h.index >= spec_buckets() || (!h.write_a && !h.write_b);
@@ -644,20 +666,20 @@ module cla_upd_tb #(
         bad = h.index >= OVF_ENTRIES || (!h.write_a && !h.write_b);
         per_gen = h.write_b;
       end
-      OP_ACT_WR: bad = h.index >= 8192;
+      OP_ACT_WR: bad = h.index >= SPEC_ACTIONS;
       OP_COMMIT: return ST_OK;
-      OP_CTR_RD: bad = h.index >= 8192;
+      OP_CTR_RD: bad = h.index >= SPEC_ACTIONS;
       OP_TBL_RD: begin
         case (h.table_sel)
           TBL_NODE, TBL_BASE: bad = node_addr_bad(h);
-          TBL_LEAF: bad = h.tree >= NUM_TREES || h.index >= 8192;
+          TBL_LEAF: bad = h.tree >= NUM_TREES || h.index >= SPEC_LEAVES;
           TBL_ROOT: bad = h.tree >= NUM_TREES;
           TBL_SLOT:
           bad = h.tree >= NUM_TREES || h.stage >= BUCKET_STAGES || h.index >= spec_buckets();
           TBL_VIS: bad = h.tree >= NUM_TREES || h.index >= spec_buckets();
-          TBL_ACTION: bad = h.index >= 8192;
+          TBL_ACTION: bad = h.index >= SPEC_ACTIONS;
           TBL_OVF: bad = h.index >= OVF_ENTRIES;
-          TBL_COUNTER: bad = h.stage > 1 || h.index >= 8192;
+          TBL_COUNTER: bad = h.stage > 1 || h.index >= SPEC_ACTIONS;
           default: bad = 1;
         endcase
         bad = bad || h.rdbk_addr[3:0] != 0;
@@ -1296,7 +1318,7 @@ module cla_upd_tb #(
     post(make_desc(
          OP_NODE_WR, tree_mid, NODE_STAGES - 1, spec_level_depth(NODE_STAGES - 1) - 1, 1, 0, 1));
     post(make_desc(OP_NODE_WR, tree_last, 3, 100, 1, 1, 1));
-    post(make_desc(OP_LEAF_WR, tree_last, 0, 8191, 0, 1, 0));
+    post(make_desc(OP_LEAF_WR, tree_last, 0, SPEC_LEAVES - 1, 0, 1, 0));
     post(make_desc(OP_RULE_WR, 1 % NUM_TREES, BUCKET_STAGES - 1, spec_buckets() - 1, 1, 1, 0));
     post(make_desc(OP_RULE_WR, tree_mid, 0, 12, 1, 0, 1));
     post(make_desc(OP_RULE_WR, tree_last, 1, 77, 1, 1, 1));
@@ -1308,7 +1330,7 @@ module cla_upd_tb #(
       d.data_b[0] = !d.data_b[0];
       post(d);
     end
-    post(make_desc(OP_ACT_WR, 7, 0, 8191, 0, 1, 0));
+    post(make_desc(OP_ACT_WR, 7, 0, SPEC_ACTIONS - 1, 0, 1, 0));
     set_counter(2, random_counter(), random_counter());
     post(make_counter_read(2, 0));
     doorbell();
@@ -1321,7 +1343,8 @@ module cla_upd_tb #(
       d = make_read(table_e'(t), tree_last, t inside {TBL_SLOT, TBL_COUNTER} ? 1 : 3, 100, 1,
                     rdbk + 64 * t);
       case (t)
-        TBL_LEAF, TBL_ACTION: d.hdr.index = 8191;
+        TBL_LEAF: d.hdr.index = 16'(SPEC_LEAVES - 1);
+        TBL_ACTION: d.hdr.index = 16'(SPEC_ACTIONS - 1);
         TBL_VIS, TBL_SLOT: d.hdr.index = 77;
         TBL_ROOT: d.hdr.index = 0;
         TBL_OVF: d.hdr.index = 16'(OVF_ENTRIES - 1);
@@ -1354,9 +1377,9 @@ module cla_upd_tb #(
     expect_reg(12'h030, host_prod, "CMD_CONS after the reads");
     expect_reg(12'h06C, 32'h0, "log must stay empty");
 
-    // Leaf index 8192, one past the last leaf, is refused for a write and a read
-    leaf_edges.push_back(make_desc(OP_LEAF_WR, tree_last, 0, 8192, 0, 1, 0));
-    leaf_edges.push_back(make_read(TBL_LEAF, 0, 0, 8192, 0, rdbk));
+    // The leaf index one past the last leaf is refused for a write and a read
+    leaf_edges.push_back(make_desc(OP_LEAF_WR, tree_last, 0, SPEC_LEAVES, 0, 1, 0));
+    leaf_edges.push_back(make_read(TBL_LEAF, 0, 0, SPEC_LEAVES, 0, rdbk));
     foreach (leaf_edges[i]) begin
       string what;
       int unsigned index;
@@ -1364,10 +1387,10 @@ module cla_upd_tb #(
       check(ref_status(leaf_edges[i].hdr, model_gen) == ST_RANGE, {what, ": not a range error"});
 
       // A good write ahead and one behind that must wait for the restart
-      post(make_desc(OP_LEAF_WR, tree_last, 0, 8191, 0, 1, 0));
+      post(make_desc(OP_LEAF_WR, tree_last, 0, SPEC_LEAVES - 1, 0, 1, 0));
       index = host_prod;
       post(leaf_edges[i]);
-      put_desc(host_prod, make_desc(OP_LEAF_WR, tree_last, 0, 8190, 0, 1, 0));
+      put_desc(host_prod, make_desc(OP_LEAF_WR, tree_last, 0, SPEC_LEAVES - 2, 0, 1, 0));
       host_prod = (host_prod + 1) % host_cmd_size;
       doorbell();
       expect_halt(LOG_DESC_RANGE, index, what);
@@ -1376,7 +1399,7 @@ module cla_upd_tb #(
 
       host_prod = (index + 1) % host_cmd_size;
       csr_write(12'h030, host_prod);
-      post(make_desc(OP_LEAF_WR, tree_last, 0, 8190, 0, 1, 0));
+      post(make_desc(OP_LEAF_WR, tree_last, 0, SPEC_LEAVES - 2, 0, 1, 0));
       resume_ring();
       doorbell();
       settle({what, ", after resume"});
