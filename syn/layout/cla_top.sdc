@@ -13,7 +13,7 @@ set output_delay_min -20
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
 # Data inputs only. The reset has no buffer tree before placement, so
-# reset_timing.tcl adds its delays at placement.
+# reset_timing.tcl adds its delays at the clock tree step.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs

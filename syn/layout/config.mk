@@ -33,9 +33,9 @@ export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN  ?= 10
 export TNS_END_PERCENT    ?= 100
 
-# The reset is timed from placement on, once it has its buffer tree
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(abspath $(LAYOUT_DIR)reset_timing.tcl)
-export PRE_CTS_TCL                      = $(abspath $(LAYOUT_DIR)reset_timing.tcl)
+# The reset gets its buffer tree in placement and is timed from the clock
+# tree on, whose SDC every later step reads
+export PRE_CTS_TCL = $(abspath $(LAYOUT_DIR)reset_timing.tcl)
 
 # Slack of each corner for the summary
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_DIR)corner_report.tcl)
