@@ -153,9 +153,12 @@ hints. The routed netlist has clock tree and hold buffers and resized cells,
 and is proved without hints. Only an exit status of 0 passes, and a proof
 that gives no answer within ``PNR_EQUIV_TIMEOUT`` (1,800 s) fails.
 
-The synthesized netlist of the first layout build (256 rule slots) was proved
-equal to its RTL in 9 minutes on a loaded machine (2.5 minutes of processor
-time), with 79 macros compared at their pins. EQUIV_RUN2
+In the run of ``make pnr`` above, the synthesized netlist was proved equal to
+its RTL in 7.5 minutes of wall time, with 79 macros compared at their pins.
+The synthesized netlist of the first build (256 rule slots) was also proved
+equal, in 9 minutes of wall time and 148 s of processor time. The proof of the
+routed netlist had not ended after 10 minutes when this page was written, so
+it has no result here.
 
 Gate-level run
 --------------
