@@ -157,7 +157,7 @@ In the run of ``make pnr`` above, the synthesized netlist was proved equal to
 its RTL in 7.5 minutes of wall time, with 79 macros compared at their pins.
 The synthesized netlist of the first build (256 rule slots) was also proved
 equal, in 9 minutes of wall time and 148 s of processor time. The proof of the
-routed netlist had not ended after 10 minutes when this page was written, so
+routed netlist had not ended after 16 minutes when this page was written, so
 it has no result here.
 
 Gate-level run
