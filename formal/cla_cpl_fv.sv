@@ -76,8 +76,9 @@ module cla_cpl_fv
   logic            quiet;
   logic     [ 7:0] waiting_r;
   logic     [63:0] rdbk_addr;
+  logic            halted_r;
 
-  assign alloc      = i_alloc_try && room && running_r && !err_state;
+  assign alloc      = i_alloc_try && room && running_r && !halted_r;
   assign done_valid = i_done_try && waiting_r != '0;
   assign alloc_wait = i_alloc_wait || i_alloc_rdbk;
   assign restart    = i_restart && (!err_state || quiet);
@@ -154,6 +155,14 @@ module cla_cpl_fv
   log_entry_t                   axi_log;
   logic                         busy;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The engine halts on the write error that the unit reports and stays
+  // halted until its restart
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) halted_r <= 1'b0;
+    else if (err) halted_r <= 1'b1;
+    else if (restart) halted_r <= 1'b0;
+  end
 
   cla_upd_cpl #(
       .ENTRIES(ENTRIES)
@@ -398,6 +407,10 @@ module cla_cpl_fv
   f_progress :
   assert property (@(posedge i_clk) !rst_n || idle_run_r != 2'd3);
 
+  // No reservation in the cycle of a restart
+  f_no_alloc_at_restart :
+  assert property (@(posedge i_clk) !rst_n || !(restart_taken && alloc));
+
   // A completion rewritten after a restart retires within the depth
   c_retire_after_restart :
   cover property (@(posedge i_clk) rst_n && cpl_inc && restarted_r);
@@ -431,6 +444,9 @@ module cla_cpl_fv
 
   a_progress :
   assert property (@(posedge i_clk) disable iff (!rst_n) due_idle [* 3] |-> 1'b0);
+
+  a_no_alloc_at_restart :
+  assert property (@(posedge i_clk) disable iff (!rst_n) restart_taken |-> !alloc);
 `endif
 
 endmodule

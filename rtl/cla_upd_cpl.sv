@@ -518,6 +518,12 @@ module cla_upd_cpl
   a_page_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_fire |-> 32'(aw_addr_r[11:4]) + 32'(aw_len_r) < PAGE_BEATS);
+
+  // A restart sets the unsent count from the kept entries alone, so a
+  // reservation in that cycle would never be written. The engine makes none
+  // while it is halted.
+  a_no_alloc_at_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && err_r |-> !i_alloc);
 `endif
 
 endmodule
