@@ -26,6 +26,7 @@ PROPERTY_SETS = [
     ("fifo_depth5", "fifo.sby", "depth5"),
     ("fifo_depth4", "fifo.sby", "depth4"),
     ("cpl_reach", "cpl.sby", "reach"),
+    ("ovf_order", "ovf_order.sby", None),
 ]
 
 SIM_CYCLES = 200000
