@@ -111,6 +111,8 @@ module cla_ovf_tb;
   int unsigned count_error;
   int unsigned count_corrected;
   int unsigned count_tie;
+  int unsigned count_rule_decided;
+  logic [31:0] decided_bits;
   int unsigned count_either;
   int unsigned count_writes;
   int unsigned count_reads;
@@ -310,11 +312,16 @@ module cla_ovf_tb;
     return entry.slot_fault == kind || entry.vis_fault[0] == kind || entry.vis_fault[1] == kind;
   endfunction
 
+  function automatic logic [31:0] top_bit(input logic [31:0] value);
+    for (int b = 31; b >= 0; b--) if (value[b]) return 32'(1) << b;
+    return '0;
+  endfunction
+
   // Linear pass over the entries. Entry over_index comes from over_entry
   // instead, the state before a write that may not have landed yet.
   function automatic best_t model_lookup(input logic [KEY_W-1:0] look, input bit look_gen,
                                          input int over_index, input entry_t over_entry,
-                                         output bit tie);
+                                         output bit tie, output logic [31:0] decided);
     best_t result;
     entry_t entry;
     logic [31:0] order;
@@ -325,6 +332,7 @@ module cla_ovf_tb;
     result = '0;
     result.valid = 1'b1;
     tie = 1'b0;
+    decided = '0;
     best_order = '0;
     error_at = -1;
     corrected_at = -1;
@@ -342,6 +350,7 @@ module cla_ovf_tb;
       if (!slot_matches(entry.slot, look)) continue;
       order = {entry.slot[prio_off+:16], entry.slot[rule_off+:16]};
       if (result.hit && order == best_order) tie = 1'b1;
+      if (result.hit && order != best_order) decided |= top_bit(order ^ best_order);
       if (!result.hit || order < best_order) begin
         result.hit = 1'b1;
         best_order = order;
@@ -394,7 +403,62 @@ module cla_ovf_tb;
     for (int i = 0; i < width; i++) slot[off+i] = value[i];
   endfunction
 
-  function automatic slot_word_t random_slot(input int prio_range, input int rule_range);
+  // Priorities and rule ids over their whole 16-bit range. A draw reuses a
+  // value from a small pool of earlier ones in reuse_percent of the cases,
+  // so that equal priorities and equal records keep turning up for the tie
+  // rule. A new value is 0, 0xffff, an earlier value with one bit flipped
+  // (which leaves the compare to that bit) or any value.
+  logic [15:0] prio_pool[$];
+  logic [15:0] rule_pool[$];
+  int unsigned pool_size;
+  int unsigned reuse_percent;
+
+  function automatic void order_pools(input int unsigned size, input int unsigned reuse);
+    prio_pool.delete();
+    rule_pool.delete();
+    pool_size = size;
+    reuse_percent = reuse;
+  endfunction
+
+  function automatic logic [15:0] new_order_value(input logic [15:0] earlier,
+                                                  input bit has_earlier);
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 10) return 16'h0000;
+    if (pick < 20) return 16'hffff;
+    if (pick < 50 && has_earlier) return earlier ^ (16'h1 << $urandom_range(15));
+    return 16'($urandom);
+  endfunction
+
+  function automatic logic [15:0] draw_prio();
+    logic [15:0] value;
+    int unsigned at;
+    at = prio_pool.size() > 0 ? $urandom_range(prio_pool.size() - 1) : 0;
+    if (prio_pool.size() > 0 && $urandom_range(99) < reuse_percent) return prio_pool[at];
+    value = new_order_value(prio_pool.size() > 0 ? prio_pool[at] : '0, prio_pool.size() > 0);
+    if (prio_pool.size() < pool_size) prio_pool.push_back(value);
+    else prio_pool[at] = value;
+    return value;
+  endfunction
+
+  function automatic logic [15:0] draw_rule();
+    logic [15:0] value;
+    int unsigned at;
+    at = rule_pool.size() > 0 ? $urandom_range(rule_pool.size() - 1) : 0;
+    if (rule_pool.size() > 0 && $urandom_range(99) < reuse_percent) return rule_pool[at];
+    value = new_order_value(rule_pool.size() > 0 ? rule_pool[at] : '0, rule_pool.size() > 0);
+    if (rule_pool.size() < pool_size) rule_pool.push_back(value);
+    else rule_pool[at] = value;
+    return value;
+  endfunction
+
+  // Equal to the given value half of the time, else one bit away
+  function automatic int near_value(input int value);
+    if ($urandom_range(1) == 0) return value;
+    return value ^ (1 << $urandom_range(15));
+  endfunction
+
+  function automatic slot_word_t random_slot();
     slot_word_t slot;
     logic [WIDE-1:0] a;
     logic [WIDE-1:0] b;
@@ -437,8 +501,8 @@ module cla_ovf_tb;
       put_bits(slot, field_a_off[f], width, a);
       put_bits(slot, field_b_off[f], field_b_w[f], b);
     end
-    put_bits(slot, prio_off, 16, WIDE'($urandom_range(prio_range)));
-    put_bits(slot, rule_off, 16, WIDE'($urandom_range(rule_range)));
+    put_bits(slot, prio_off, 16, WIDE'(draw_prio()));
+    put_bits(slot, rule_off, 16, WIDE'(draw_rule()));
     put_bits(slot, action_off, 13, WIDE'($urandom_range(8191)));
     slot[valid_off] = $urandom_range(99) < 92;
     return slot;
@@ -461,10 +525,10 @@ module cla_ovf_tb;
 
   // Field 0 of the rule made exact, so that a flip of stored bit 0 changes
   // which keys match when it is not corrected
-  function automatic slot_word_t exact_slot(input int prio_range, input int rule_range);
+  function automatic slot_word_t exact_slot();
     slot_word_t slot;
     logic [WIDE-1:0] a;
-    slot = random_slot(prio_range, rule_range);
+    slot = random_slot();
     a = slot_bits_at(slot, field_a_off[0], FIELD_W[0]);
     case (FIELD_MATCH[0])
       MATCH_PREFIX: put_bits(slot, field_b_off[0], field_b_w[0], WIDE'(FIELD_W[0]));
@@ -807,7 +871,7 @@ module cla_ovf_tb;
       op.write_a = 1'($urandom);
       op.write_b = !op.write_a || 1'($urandom);
       op.gen = 1'($urandom);
-      op.slot = random_slot(7, 3);
+      op.slot = random_slot();
       op.vis = 1'($urandom);
       op.inject = inject_e'($urandom_range(2));
       empty_acc_op = bus_op(op);
@@ -894,6 +958,8 @@ module cla_ovf_tb;
     best_t earlier;
     bit tie;
     bit tie_before;
+    logic [31:0] decided;
+    logic [31:0] decided_before;
     int slot;
     int e;
     valid = 1'b0;
@@ -913,11 +979,11 @@ module cla_ovf_tb;
     last_key = key;
     last_gen = gen;
     slot = int'((cycle + longint'(LAT)) % longint'(RING));
-    expected = model_lookup(key, gen, -1, zero_entry(), tie);
+    expected = model_lookup(key, gen, -1, zero_entry(), tie, decided);
     expect_ring[slot][0] = expected;
     expect_count[slot] = 1;
     if (window_open) begin
-      earlier = model_lookup(key, gen, window_index, window_old, tie_before);
+      earlier = model_lookup(key, gen, window_index, window_old, tie_before, decided_before);
       if (earlier != expected) begin
         expect_ring[slot][1] = earlier;
         expect_count[slot]   = 2;
@@ -929,6 +995,10 @@ module cla_ovf_tb;
     else count_miss++;
     if (expected.corrected) count_corrected++;
     if (expected.hit && tie) count_tie++;
+    if (expected.hit) begin
+      decided_bits |= decided;
+      if (decided[15:0] != '0) count_rule_decided++;
+    end
   endtask
 
   // Flop upset of entry 0: the key driven in the cycle before meets the
@@ -938,6 +1008,7 @@ module cla_ovf_tb;
   task automatic apply_upset();
     entry_t entry;
     bit tie;
+    logic [31:0] decided;
     int slot;
     upset_request = 1'b0;
     ->upset_event;
@@ -945,7 +1016,7 @@ module cla_ovf_tb;
     if (last_valid) begin
       entry.slot_fault = 3;
       slot = int'((cycle - 1 + longint'(LAT)) % longint'(RING));
-      expect_ring[slot][0] = model_lookup(last_key, last_gen, 0, entry, tie);
+      expect_ring[slot][0] = model_lookup(last_key, last_gen, 0, entry, tie, decided);
       expect_count[slot] = 1;
       if (expect_ring[slot][0].error) count_upset++;
     end
@@ -1041,22 +1112,21 @@ module cla_ovf_tb;
   endtask
 
   // Random entries, mostly visible in both generations, some in one
-  task automatic populate(input int count, input int prio_range, input int rule_range);
+  task automatic populate(input int count);
     int e;
     int pick;
     if (OVF_ENTRIES == 0) return;
     for (int n = 0; n < count; n++) begin
       e = n == 0 ? 0 : (n == 1 ? int'(OVF_ENTRIES) - 1 : $urandom_range(OVF_ENTRIES - 1));
       pick = $urandom_range(9);
-      queue_write(e, 1'b1, 1'b1, 1'b0, random_slot(prio_range, rule_range), pick != 0, INJECT_NONE);
+      queue_write(e, 1'b1, 1'b1, 1'b0, random_slot(), pick != 0, INJECT_NONE);
       queue_write(e, 1'b0, 1'b1, 1'b1, '0, pick != 1, INJECT_NONE);
     end
     wait_ops();
   endtask
 
   // Rewrites, visibility changes and reads of random entries
-  task automatic random_ops(input int count, input bit faults, input int prio_range,
-                            input int rule_range);
+  task automatic random_ops(input int count, input bit faults);
     int e;
     inject_e inject;
     for (int n = 0; n < count; n++) begin
@@ -1068,12 +1138,9 @@ module cla_ovf_tb;
       case ($urandom_range(
           5
       ))
-        0, 1:
-        queue_write(e, 1'b1, 1'b0, 1'($urandom), random_slot(prio_range, rule_range), 1'b0, inject);
+        0, 1: queue_write(e, 1'b1, 1'b0, 1'($urandom), random_slot(), 1'b0, inject);
         2: queue_write(e, 1'b0, 1'b1, 1'($urandom), '0, $urandom_range(3) != 0, inject);
-        3:
-        queue_write(e, 1'b1, 1'b1, 1'($urandom), random_slot(prio_range, rule_range),
-                    $urandom_range(3) != 0, inject);
+        3: queue_write(e, 1'b1, 1'b1, 1'($urandom), random_slot(), $urandom_range(3) != 0, inject);
         4: queue_read(e, OP_KIND_READ, -1);
         default: queue_read(e, OP_KIND_SCRUB, $urandom_range(3) == 0 ? $urandom_range(1, 3) : -1);
       endcase
@@ -1086,7 +1153,7 @@ module cla_ovf_tb;
   endtask
 
   task automatic test_random();
-    populate(OVF_ENTRIES > 64 ? 48 : int'(OVF_ENTRIES), 7, 3);
+    populate(OVF_ENTRIES > 64 ? 48 : int'(OVF_ENTRIES));
     run_traffic(1500, 80, 70);
     read_all_touched();
 
@@ -1094,7 +1161,7 @@ module cla_ovf_tb;
     load_percent = 100;
     hit_percent  = 75;
     traffic_on   = 1'b1;
-    random_ops(300, 1'b0, 7, 3);
+    random_ops(300, 1'b0);
     wait_ops();
     traffic_on = 1'b0;
     repeat (LAT + 2) @(negedge clk);
@@ -1140,15 +1207,25 @@ module cla_ovf_tb;
     tie_round(2, 7, 5, 5, 3, 4);
     // Lower prio wins from a higher entry
     tie_round(1, last, 6, 5, 0, 9);
+    // The same where only the top bits differ
+    tie_round(0, 1, 'hffff, 'hffff, 'hffff, 'hffff);
+    tie_round(0, last, 'h8000, 'h8000, 'h8000, 'h7fff);
+    tie_round(2, 7, 'h7fff, 'h8000, 'hffff, 0);
+    tie_round(1, last, 'h8000, 'h7fff, 0, 'hffff);
     for (int n = 0; n < 12; n++) begin
+      int prio;
+      int rule;
       a = $urandom_range(last);
       b = $urandom_range(last);
-      tie_round(a < b ? a : b, a < b ? b : a, $urandom_range(1), $urandom_range(1), $urandom_range(1
-                ), $urandom_range(1));
+      prio = $urandom_range(65535);
+      rule = $urandom_range(65535);
+      tie_round(a < b ? a : b, a < b ? b : a, prio, near_value(prio), rule, near_value(rule));
     end
 
-    // Many equal rules at once, then random traffic over small key ranges
-    populate(OVF_ENTRIES > 64 ? 64 : int'(OVF_ENTRIES), 1, 1);
+    // Many equal rules at once, from two values of each, then random traffic
+    // over small key ranges
+    order_pools(2, 90);
+    populate(OVF_ENTRIES > 64 ? 64 : int'(OVF_ENTRIES));
     run_traffic(1000, 90, 80);
   endtask
 
@@ -1156,7 +1233,7 @@ module cla_ovf_tb;
   task automatic test_ecc();
     int e;
     int picks[$];
-    populate(OVF_ENTRIES > 32 ? 24 : int'(OVF_ENTRIES), 7, 3);
+    populate(OVF_ENTRIES > 32 ? 24 : int'(OVF_ENTRIES));
     run_traffic(300, 80, 70);
     if (OVF_ENTRIES == 0) return;
 
@@ -1164,7 +1241,7 @@ module cla_ovf_tb;
     for (int n = 0; n < 4; n++) begin
       e = touched_list[$urandom_range(touched_list.size()-1)];
       picks.push_back(e);
-      queue_write(e, 1'b1, 1'b1, 1'b0, exact_slot(7, 3), 1'b1,
+      queue_write(e, 1'b1, 1'b1, 1'b0, exact_slot(), 1'b1,
                   n % 2 == 0 ? INJECT_SINGLE : INJECT_NONE);
       queue_write(e, 1'b0, 1'b1, 1'b1, '0, 1'b1, n < 2 ? INJECT_SINGLE : INJECT_DOUBLE);
       if (n == 3) queue_write(e, 1'b0, 1'b1, 1'b0, '0, 1'b1, INJECT_DOUBLE);
@@ -1178,8 +1255,8 @@ module cla_ovf_tb;
       e = touched_list[$urandom_range(touched_list.size()-1)];
       picks.push_back(e);
       case (n % 6)
-        0: queue_write(e, 1'b1, 1'b0, 1'b0, exact_slot(7, 3), 1'b0, INJECT_SINGLE);
-        1: queue_write(e, 1'b1, 1'b0, 1'b0, exact_slot(7, 3), 1'b0, INJECT_DOUBLE);
+        0: queue_write(e, 1'b1, 1'b0, 1'b0, exact_slot(), 1'b0, INJECT_SINGLE);
+        1: queue_write(e, 1'b1, 1'b0, 1'b0, exact_slot(), 1'b0, INJECT_DOUBLE);
         2: queue_write(e, 1'b0, 1'b1, 1'b0, '0, n % 4 == 2, INJECT_SINGLE);
         3: queue_write(e, 1'b0, 1'b1, 1'b1, '0, 1'b1, INJECT_DOUBLE);
         4: queue_write(e, 1'b0, 1'b1, 1'b1, '0, 1'b1, INJECT_SINGLE);
@@ -1208,11 +1285,11 @@ module cla_ovf_tb;
 
     // Random faults under traffic, then clean rewrites of every entry
     traffic_on = 1'b1;
-    random_ops(200, 1'b1, 7, 3);
+    random_ops(200, 1'b1);
     wait_ops();
     for (int n = 0; n < touched_list.size(); n++) begin
       e = touched_list[n];
-      queue_write(e, 1'b1, 1'b1, 1'b0, random_slot(7, 3), 1'b1, INJECT_NONE);
+      queue_write(e, 1'b1, 1'b1, 1'b0, random_slot(), 1'b1, INJECT_NONE);
       queue_write(e, 1'b0, 1'b1, 1'b1, '0, 1'b1, INJECT_NONE);
     end
     wait_ops();
@@ -1245,11 +1322,11 @@ module cla_ovf_tb;
   // Reset in mid-traffic with an operation outstanding, then operations queued
   // before the clear ends, so the first goes out in its first ready cycle
   task automatic test_reset();
-    populate(OVF_ENTRIES > 32 ? 24 : int'(OVF_ENTRIES), 7, 3);
+    populate(OVF_ENTRIES > 32 ? 24 : int'(OVF_ENTRIES));
     load_percent = 90;
     hit_percent  = 70;
     traffic_on   = 1'b1;
-    random_ops(20, 1'b0, 7, 3);
+    random_ops(20, 1'b0);
     repeat ($urandom_range(20, 40)) @(negedge clk);
     start_reset();
     queue_write(0, 1'b1, 1'b1, 1'b1, wide_slot(3, 3, 33), 1'b1, INJECT_NONE);
@@ -1260,7 +1337,7 @@ module cla_ovf_tb;
     wait_ops();
     traffic_on = 1'b0;
     repeat (LAT + 2) @(negedge clk);
-    populate(OVF_ENTRIES > 32 ? 16 : int'(OVF_ENTRIES), 7, 3);
+    populate(OVF_ENTRIES > 32 ? 16 : int'(OVF_ENTRIES));
     run_traffic(800, 90, 70);
     read_all_touched();
   endtask
@@ -1274,6 +1351,9 @@ module cla_ovf_tb;
     count_error = 0;
     count_corrected = 0;
     count_tie = 0;
+    count_rule_decided = 0;
+    decided_bits = '0;
+    order_pools(8, 50);
     count_either = 0;
     count_writes = 0;
     count_reads = 0;
@@ -1319,6 +1399,14 @@ module cla_ovf_tb;
       check(count_hit > 0, "no lookup hit");
       if (test_name == "ovf_random") check(count_either > 0, "no key met a write in flight");
       if (test_name == "ovf_ties" && OVF_ENTRIES > 1) check(count_tie > 0, "no lookup met a tie");
+      // Random rules seldom overlap, so only the tie test must have decided
+      // the record compare in the upper byte of both halves, and by the rule
+      // id at equal priority
+      if (test_name == "ovf_ties" && OVF_ENTRIES > 1) begin
+        check(count_rule_decided > 0, "no lookup decided by the rule id at equal priority");
+        check(decided_bits[31:24] != '0 && decided_bits[15:8] != '0, $sformatf(
+              "no compare decided in the upper byte of a half (bits 0x%08h)", decided_bits));
+      end
       if (test_name == "ovf_ecc") begin
         check(count_error > 0 && count_corrected > 0, "no failed or corrected lookup");
         check(count_cancelled > 0, "no scrub was cancelled");
@@ -1332,6 +1420,8 @@ module cla_ovf_tb;
     $display("  %0d keys during a write, %0d writes, %0d reads, %0d scrubs, %0d cancelled,",
              count_either, count_writes, count_reads, count_scrubs, count_cancelled);
     $display("  %0d keys failed closed on an upset", count_upset);
+    $display("  %0d lookups decided by the rule id, compares decided at bits 0x%08h",
+             count_rule_decided, decided_bits);
     $display("  empty bank: %0d operations, %0d returns, %0d stray cancels", count_empty_ops,
              count_empty_returns, count_empty_cancels);
     if (errors != 0) begin
