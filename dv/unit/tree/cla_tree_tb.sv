@@ -1001,6 +1001,47 @@ module cla_tree_tb
     build_bases(1, 2);
     read_all(2);
     traffic_new_roots(6, 500, 85);
+    last_level_walks();
+  endtask
+
+  // Walks into a node of the last level whose children are all internal,
+  // placed on purpose because random trees reach the last level of a deep
+  // build too seldom. Root 0 is a level-0 node whose eight children are the
+  // last-level nodes 0 to 7, and root 1 is one of those nodes.
+  task automatic last_level_walks();
+    int unsigned last;
+    int unsigned outcomes_before;
+    int unsigned lookups_before;
+    wide_t content;
+    wide_t root;
+    last = NODE_STAGES - 1;
+    malformed_percent = 0;
+    drain();
+
+    for (int unsigned i = 0; i < 8; i++) begin
+      content = make_content(last);
+      for (int n = 0; n < 8; n++) content[11+2*n+:2] = 2'd1;
+      write_node(last, i, 0, 1'b1, content, 1'b1, make_base(last, content, 2), 0);
+      write_node(last, i, 1, 1'b0, '0, 1'b1, make_base(last, content, 2), 0);
+    end
+    content = make_content(0);
+    for (int n = 0; n < 8; n++) content[11+2*n+:2] = 2'd1;
+    write_node(0, 0, 0, 1'b1, content, 1'b1, wide_t'(last), 0);
+    write_node(0, 0, 1, 1'b0, '0, 1'b1, wide_t'(last), 0);
+
+    root = '0;
+    root[19] = 1'b1;
+    write_root(0, root, 0);
+    root[17:13] = 5'(last);
+    root[12:0] = 13'(pick(8));
+    write_root(1, root, 0);
+
+    outcomes_before = outcome_count[END_LAST_LEVEL];
+    lookups_before = lookups;
+    run_traffic(200, 85, -1);
+    drain();
+    require(outcome_count[END_LAST_LEVEL] - outcomes_before == lookups - lookups_before,
+            "every walk of the placed tree ends at the last level");
   endtask
 
   // Flips a type bit of child 0 or 1 in a clean content word of level 0,
