@@ -1301,6 +1301,12 @@ endtask
 // show whose word survived.
 localparam int RACE_SPACING = 64;
 
+// Cycles for the walk to reach a visibility word of generation 0 from the
+// start of the pass. Slot stage 0, which every key reads, gives one free cycle
+// in 120, the other stages one scrub round trip a word. On the build of 20
+// levels and 16 stages the walk reached bucket 0 after about 734,000 cycles.
+localparam longint RACE_WAIT = longint'(BUCKETS) * (120 + 16 * BUCKET_STAGES) + 100000;
+
 function automatic void race_rules(bit vis[4], ref tb_rule rules[$]);
   rules.delete();
   for (int i = 0; i < 4; i++) begin
@@ -1388,7 +1394,7 @@ task automatic test_ecc_scrub_race();
     // Wait for the scrubber to come within a few words of the target
     found = 1'b0;
     start = tb_env::cycle;
-    while (!found && tb_env::cycle - start < 400000) begin
+    while (!found && tb_env::cycle - start < RACE_WAIT) begin
       repeat (4) @(posedge clk);
       csr_read(CSR_SCRUB_POS, position);
       found = int'(position[31:28]) == TBL_VIS && position[27:24] == 0 && position[21] == 1'b0 &&
@@ -1396,6 +1402,8 @@ task automatic test_ecc_scrub_race();
     end
     if (found) near++;
     else far++;
+    check(found, $sformatf(
+          "ecc_scrub_race: the walk did not reach bucket %0d within %0d cycles", word, RACE_WAIT));
     repeat ($urandom_range(240)) @(posedge clk);
 
     // The rule hidden in generation 0, live for 2,000 cycles, then back to 1
