@@ -284,13 +284,20 @@ def main():
             raise failure
         print(f"update: {count} rules, {written} descriptors, {checked} lookups checked")
 
-        wildcard_case(args, geometry)
-        insert_delete_case(args, geometry)
-        bank_case(args, geometry)
     except (FitError, CaseError, UpdateError) as err:
         print(f"make_cases: {err}", file=sys.stderr)
         return 1
-    return 0
+
+    # A case that this build cannot hold leaves the later ones written, and
+    # the tests that need it fail on the missing file
+    status = 0
+    for case in (wildcard_case, insert_delete_case, bank_case):
+        try:
+            case(args, geometry)
+        except (FitError, CaseError, UpdateError) as err:
+            print(f"make_cases: {err}", file=sys.stderr)
+            status = 1
+    return status
 
 
 if __name__ == "__main__":
