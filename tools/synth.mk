@@ -26,6 +26,7 @@ SYNTH_ARGS = -top $(TOP) -rtl $(RTL_F) -sdc $(SYNTH_SDC) -groups $(SYNTH_GROUPS)
 
 # The slack of FLOW-040 is the estimate of the layout. The summary also gives
 # the slack of report_checks, which takes ideal clocks and no buffer repair.
+# The run fails if either is negative.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth (FLOW_HOME is not set)"; exit 1; }
 	@for f in $(RTL_F) $(SYNTH_SDC) $(SYNTH_GROUPS) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do \
@@ -51,8 +52,17 @@ synth:
 	  echo "worst_setup_slack_estimate_ps $$slack"; \
 	  cat $(SYNTH_DIR)/summary.txt; } > $(SYNTH_DIR)/timing.txt; \
 	cat $(SYNTH_DIR)/timing.txt; \
-	if awk -v s="$$slack" 'BEGIN { exit !(s < 0) }'; then \
-	  echo "FAIL synth $(BUILD_NAME) (setup slack $$slack ps; reports in $(SYNTH_DIR))"; \
+	ideal=$$(sed -n 's/^worst_setup_slack_ideal_ps \(-\{0,1\}[0-9][0-9.]*\)$$/\1/p' $(SYNTH_DIR)/summary.txt); \
+	if [ -z "$$ideal" ]; then \
+	  echo "FAIL synth $(BUILD_NAME) (no ideal-clock slack in $(SYNTH_DIR)/summary.txt)"; \
 	  exit 1; \
 	fi; \
-	echo "PASS synth $(BUILD_NAME) (setup slack $$slack ps)"
+	if awk -v s="$$slack" 'BEGIN { exit !(s < 0) }'; then \
+	  echo "FAIL synth $(BUILD_NAME) (setup slack $$slack ps by the layout estimate; reports in $(SYNTH_DIR))"; \
+	  exit 1; \
+	fi; \
+	if awk -v s="$$ideal" 'BEGIN { exit !(s < 0) }'; then \
+	  echo "FAIL synth $(BUILD_NAME) (setup slack $$ideal ps with ideal clocks; reports in $(SYNTH_DIR))"; \
+	  exit 1; \
+	fi; \
+	echo "PASS synth $(BUILD_NAME) (setup slack $$slack ps by the layout estimate, $$ideal ps with ideal clocks)"
