@@ -171,6 +171,7 @@ module cla_cpl_fv
       .i_alloc_rdbk     (i_alloc_rdbk),
       .i_alloc_read     (alloc_wait),
       .i_alloc_rdbk_addr(rdbk_addr),
+      .i_alloc_page_next(rdbk_addr[63:12] + 52'd1),
       .i_alloc_log      ('0),
       .i_done_valid     (done_valid),
       .i_done           (done),

@@ -106,6 +106,7 @@ module cla_upd
   logic                         alloc_rdbk;
   logic                         alloc_read;
   logic       [           63:0] alloc_rdbk_addr;
+  logic       [           51:0] alloc_page_next;
   log_entry_t                   alloc_log;
   logic                         commit_done;
   logic                         cpl_err;
@@ -192,6 +193,7 @@ module cla_upd
       .o_alloc_rdbk     (alloc_rdbk),
       .o_alloc_read     (alloc_read),
       .o_alloc_rdbk_addr(alloc_rdbk_addr),
+      .o_alloc_page_next(alloc_page_next),
       .o_alloc_log      (alloc_log),
       .i_cpl_err        (cpl_err),
       .i_cpl_err_code   (cpl_err_code),
@@ -226,6 +228,7 @@ module cla_upd
       .i_alloc_rdbk     (alloc_rdbk),
       .i_alloc_read     (alloc_read),
       .i_alloc_rdbk_addr(alloc_rdbk_addr),
+      .i_alloc_page_next(alloc_page_next),
       .i_alloc_log      (alloc_log),
       .i_done_valid     (i_done_valid),
       .i_done           (i_done),

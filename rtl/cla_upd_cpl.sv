@@ -26,6 +26,7 @@ module cla_upd_cpl
     input  logic                         i_alloc_rdbk,
     input  logic                         i_alloc_read,
     input  logic       [           63:0] i_alloc_rdbk_addr,
+    input  logic       [           51:0] i_alloc_page_next,
     input  log_entry_t                   i_alloc_log,
     // Op results from cla_gen, in op order
     input  logic                         i_done_valid,
@@ -397,7 +398,7 @@ module cla_upd_cpl
     if (i_alloc) begin
       entry_cpl_r[tail_r]       <= i_alloc_cpl;
       entry_addr_r[tail_r]      <= i_alloc_rdbk_addr;
-      entry_page_next_r[tail_r] <= i_alloc_rdbk_addr[63:12] + 52'd1;
+      entry_page_next_r[tail_r] <= i_alloc_page_next;
       entry_cpl_addr_r[tail_r]  <= cpl_addr;
       entry_log_r[tail_r]       <= i_alloc_log;
       if (i_alloc_wait) wait_q_r[wait_tail_r] <= tail_r;

@@ -46,6 +46,7 @@ module cla_upd_exec
     output logic                      o_alloc_rdbk,
     output logic                      o_alloc_read,
     output logic       [        63:0] o_alloc_rdbk_addr,
+    output logic       [        51:0] o_alloc_page_next,
     output log_entry_t                o_alloc_log,
     input  logic                      i_cpl_err,
     input  log_code_e                 i_cpl_err_code,
@@ -106,6 +107,7 @@ module cla_upd_exec
   logic                      is_read_r;
   host_op_t                  op_r;
   table_e                    log_table_r;
+  logic      [         51:0] page_next_r;
 
   logic                      halted_r;
   logic      [          7:0] halt_code_r;
@@ -362,6 +364,7 @@ module cla_upd_exec
       is_read_r <= hdr_r.opcode inside {OP_CTR_RD, OP_TBL_RD};
       op_r <= op_build;
       log_table_r <= log_table;
+      page_next_r <= hdr_r.rdbk_addr[63:12] + 52'd1;
     end
     if (execute) begin
       op_r.op.inject <= takes_inject_r && i_ecc_inject inside {2'd1, 2'd2} ?
@@ -399,6 +402,7 @@ module cla_upd_exec
   assign o_alloc_rdbk = status == ST_OK && hdr_r.opcode == OP_TBL_RD;
   assign o_alloc_read = status == ST_OK && is_read_r;
   assign o_alloc_rdbk_addr = hdr_r.rdbk_addr;
+  assign o_alloc_page_next = page_next_r;
   assign o_restart = halted_r && resume_pending_r && !i_cpl_err &&
       (!i_cpl_err_state || i_cpl_quiet);
 
@@ -450,6 +454,12 @@ module cla_upd_exec
   a_gen_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commits_r == PENDING_W'(1) && i_commit_done && !issue_commit |=> i_gen == gen_track_r);
+
+  // The page after a readback block is added up in the check step, so the
+  // completion queue only stores it
+  a_page_next_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_ISSUE |-> page_next_r == hdr_r.rdbk_addr[63:12] + 52'd1);
 
   a_no_execute_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) execute |-> !halted_r);
