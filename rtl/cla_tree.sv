@@ -155,15 +155,24 @@ module cla_tree
       acc_write_b_r   <= i_acc_op.write_b;
       acc_read_r      <= i_acc_op.read || i_acc_op.scrub;
       acc_inject_r    <= i_acc_op.inject;
-      acc_data_a_r    <= i_acc_op.data_a[NODE_W-1:0];
-      acc_data_b_r    <= i_acc_op.data_b[BASE_W-1:0];
     end else if (acc_writeback) begin
       acc_write_a_r   <= acc_table_r == TBL_NODE || acc_table_r == TBL_LEAF;
       acc_write_b_r   <= acc_table_r == TBL_BASE || acc_table_r == TBL_ROOT;
       acc_read_r      <= 1'b0;
       acc_inject_r    <= INJECT_NONE;
-      acc_data_a_r    <= ret.data[NODE_W-1:0];
-      acc_data_b_r    <= ret.data[BASE_W-1:0];
+    end
+  end
+
+  // A scrub takes its read data in the fix state whether or not it writes it
+  // back, because the corrected flag came too late for the enable of every
+  // data bit. Without a write-back the data is not used again.
+  always_ff @(posedge i_clk) begin
+    if (acc_state_r == ACC_IDLE && i_acc_valid) begin
+      acc_data_a_r <= i_acc_op.data_a[NODE_W-1:0];
+      acc_data_b_r <= i_acc_op.data_b[BASE_W-1:0];
+    end else if (acc_state_r == ACC_FIX && acc_scrub_r && !acc_writeback_r) begin
+      acc_data_a_r <= ret.data[NODE_W-1:0];
+      acc_data_b_r <= ret.data[BASE_W-1:0];
     end
   end
 
@@ -222,10 +231,21 @@ module cla_tree
     endcase
   end
 
+  // The level words are reset to zero and stay zero until the clear is done,
+  // so the levels write them during the clear without a select. A clear select
+  // in front of the data pins fanned out to every level's macros.
   always_ff @(posedge i_clk) begin
-    if (acc_state_r == ACC_ENCODE) begin
+    if (!i_rst_n) begin
+      acc_node_word_r <= '0;
+      acc_base_word_r <= '0;
+    end else if (acc_state_r == ACC_ENCODE) begin
       acc_node_word_r <= node_encoded ^ NODE_WORD_W'(inject_flip);
       acc_base_word_r <= base_encoded ^ BASE_WORD_W'(inject_flip);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_state_r == ACC_ENCODE) begin
       acc_leaf_word_r <= leaf_encoded ^ LEAF_WORD_W'(inject_flip);
       acc_root_word_r <= root_encoded ^ ROOT_WORD_W'(inject_flip);
     end

@@ -147,7 +147,7 @@ module cla_tree_level
   assign node_cs = node_busy || clear_cs || acc_node_request;
   assign node_we = clear_cs || (acc_node_request && i_acc_node_write && !acc_blocked);
   assign node_addr = node_busy ? lookup_addr : other_addr;
-  assign node_wdata = clear_cs ? '0 : i_acc_node_word;
+  assign node_wdata = i_acc_node_word;
 
   cla_ram_sp #(
       .WIDTH       (NODE_WORD_W),
@@ -168,7 +168,7 @@ module cla_tree_level
     assign base_cs[g] = base_busy[g] || clear_cs || (acc_base_request[g] && !acc_blocked);
     assign base_we[g] = clear_cs || (acc_base_request[g] && i_acc_base_write && !acc_blocked);
     assign base_addr[g] = base_busy[g] ? lookup_addr : other_addr;
-    assign base_wdata[g] = clear_cs ? '0 : i_acc_base_word;
+    assign base_wdata[g] = i_acc_base_word;
 
     cla_ram_sp #(
         .WIDTH       (BASE_WORD_W),
@@ -806,6 +806,11 @@ module cla_tree_level
   a_no_clear_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_r |-> !lookup_read && !i_acc_valid);
+
+  // A clear writes the access words as they are, which the tree holds at zero
+  a_clear_zero_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_cs |-> i_acc_node_word == '0 && i_acc_base_word == '0);
 
   a_acc_addr_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
