@@ -103,7 +103,6 @@ module cla_tree
   logic       [     NODE_W-1:0] acc_data_a_r;
   logic       [     BASE_W-1:0] acc_data_b_r;
   logic       [NODE_WORD_W-1:0] acc_node_word_r;
-  logic       [BASE_WORD_W-1:0] acc_base_word_r;
   logic       [LEAF_WORD_W-1:0] acc_leaf_word_r;
   logic       [ROOT_WORD_W-1:0] acc_root_word_r;
   logic                         acc_applied;
@@ -234,13 +233,23 @@ module cla_tree
   // The level words are reset to zero and stay zero until the clear is done,
   // so the levels write them during the clear without a select. A clear select
   // in front of the data pins fanned out to every level's macros.
+  //
+  // Each level keeps its own base word, loaded only for an op at that level,
+  // so a word register drives the pins of one level. One shared register
+  // drove some 40 macro pins and its own hold through a single net.
+  logic [NODE_STAGES-1:0][BASE_WORD_W-1:0] level_base_word_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_node_word_r <= '0;
-      acc_base_word_r <= '0;
+      acc_node_word_r   <= '0;
+      level_base_word_r <= '0;
     end else if (acc_state_r == ACC_ENCODE) begin
       acc_node_word_r <= node_encoded ^ NODE_WORD_W'(inject_flip);
-      acc_base_word_r <= base_encoded ^ BASE_WORD_W'(inject_flip);
+      for (int l = 0; l < NODE_STAGES; l++) begin
+        if (acc_is_level && acc_stage_r == LEVEL_W'(l)) begin
+          level_base_word_r[l] <= base_encoded ^ BASE_WORD_W'(inject_flip);
+        end
+      end
     end
   end
 
@@ -451,7 +460,7 @@ module cla_tree
         .i_acc_gen           (acc_gen_r),
         .i_acc_index         (acc_index_r[NODE_IDX_W-1:0]),
         .i_acc_node_word     (acc_node_word_r),
-        .i_acc_base_word     (acc_base_word_r),
+        .i_acc_base_word     (level_base_word_r[l]),
         .o_acc_applied       (level_applied[l]),
         .o_node_data         (level_node_data[l]),
         .o_node_corrected    (level_node_corrected[l]),
