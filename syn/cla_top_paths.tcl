@@ -58,17 +58,24 @@ set bucket_cycle3_ends {
   g_tree*.u_bkt.g_stage*.u_stage.best_r*
 }
 
+set tree_access_ends {
+  g_tree*.u_tree.acc_*
+  g_tree*.u_tree.level_base_word_r*
+}
+
 set report_paths [list \
   [list "tree level, cycle 1 (read, syndrome)"          {} $tree_cycle1_ends] \
   [list "tree level, cycle 2 (correct, count, add)"     {} $tree_cycle2_ends] \
   [list "tree level, cycle 3 (child select)"            $tree_cycle3_starts {}] \
   [list "tree leaf"                                     {} {g_tree*.u_tree.u_leaf.*}] \
+  [list "tree access register"                          {} $tree_access_ends] \
   [list "bucket stage, cycle 1 (read, syndrome)"        {} $bucket_cycle1_ends] \
   [list "bucket stage, cycle 2 (correct, compare)"      {} $bucket_cycle2_ends] \
   [list "bucket stage, cycle 3 (match, merge)"          {} $bucket_cycle3_ends] \
   [list "bucket unit, other"                            {} {g_tree*.u_bkt.*}] \
   [list "engine fetch address add"                      {} {u_upd.u_fetch.ar_addr_r*}] \
   [list "engine completion address adds"                {} {u_upd.u_cpl.aw_addr_r*}] \
+  [list "engine readback page"                          {} {u_upd.u_cpl.entry_page_next_r*}] \
   [list "command engine, any"                           {} {u_upd.*}] \
   [list "key extractor"                                 {} {u_key.*}] \
   [list "generation unit"                               {} {u_gen.*}] \
