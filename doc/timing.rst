@@ -13,8 +13,9 @@ Running it
 
 ``make synth`` synthesizes the build, writes the netlist and reports to
 ``build/synth/<build>/`` and prints the summary kept in ``timing.txt`` there.
-It fails if the setup slack is negative, if a report line does not parse, or if
-a register group of the summary finds no registers or no timed path. The tools
+It fails if either worst setup slack of the summary (below) is negative, if a
+report line does not parse, or if a register group of the summary finds no
+registers or no timed path. The tools
 behind the step and their versions are listed in ``tools/README.rst``.
 
 Constraints
@@ -48,36 +49,146 @@ The summary gives two worst setup slacks, and they measure different things.
 
 * ``worst_setup_slack_estimate_ps`` comes from the layout estimate of
   synthesis: estimated wires, a clock tree and the buffers that layout will
-  add on wide nets. The pass or fail of ``make synth`` goes by this figure.
+  add on wide nets.
 * ``worst_setup_slack_ideal_ps`` and the per-path slacks come from a timing
   of the netlist as written, with ideal clocks, wires by fan-out and no buffer
   repair. They are pessimistic on nets of high fan-out and are the figures to
   use for comparing paths.
 
+The target is no negative slack by either figure. Until this release
+``make synth`` failed only on the layout estimate, and runs with negative
+ideal-clock slack passed.
+
 Results
 -------
 
-The figures below are from the last run of ``make synth`` on the default
-build, with the overflow bank, the counters and the scrubber in place and
-the overflow-bank compare described below. That run's tree held an earlier
-form of ``cla_gen``, whose later changes (the counter read's side path and
-the scrub report order) were not synthesized. Every other RTL file matched
-this release.
+The figures below are from ``make synth`` on the default build with the RTL
+of this release (attempt 2 of the access paths below).
 
 =========================================  ====================
 Figure                                     Value
 =========================================  ====================
-Cells                                      1,142,028
-Registers                                  193,368
-Area                                       1,093,209 um\ :sup:`2`
-Worst setup slack, layout estimate         +12 ps
-Worst setup slack, ideal clock             -40.8 ps
-Total negative slack, ideal clock          -514.3 ps
-Failing endpoints, ideal clock             46
+Cells                                      1,146,825
+Registers                                  195,334
+Area                                       1,093,707 um\ :sup:`2`
+Worst setup slack, layout estimate         +8 ps
+Worst setup slack, ideal clock             +68.7 ps
+Total negative slack, ideal clock          0 ps
+Failing endpoints, ideal clock             0
 =========================================  ====================
 
-The layout estimate meets the clock, so ``make synth`` passes. In the run
-before (attempt 3 below, -63.8 ps), with ideal clocks and no buffer repair,
+Both figures meet the clock. The worst path with ideal clocks runs from the
+``i_res_tready`` port into the count of the result FIFO. The run took 42
+minutes of wall time on a loaded machine with 4 threads. Its first run, on the
+RTL before the access-path changes and on a machine less loaded, took
+19 minutes of wall time and 842 s of processor time, with a peak of 4.0 GB, so
+``make synth`` needs well over five minutes on two cores.
+
+The worst slack of each register group, with ideal clocks:
+
+=========================================  =========  ============================================================
+Group                                      Slack      Worst path
+=========================================  =========  ============================================================
+Tree level, cycle 1 (read, syndrome)       +87.7 ps   level 9 base RAM read to ``sum_leaf_low_r``
+Tree level, cycle 2 (correct, count, add)  +96.9 ps   level 11 to ``child_low_r``
+Tree level, cycle 3 (child select)         +108.3 ps  to the address of level 11's base RAM
+Tree leaf                                  +418.2 ps  leaf RAM read row to ``leaf_syndrome_r``
+Tree access register                       +153.6 ps  to ``acc_writeback_r``
+Bucket stage, cycle 1 (read, syndrome)     +259.9 ps  macro read row to ``syndrome_r``
+Bucket stage, cycle 2 (correct, compare)   +407.2 ps  ``syndrome_r`` to the range compare registers
+Bucket stage, cycle 3 (match, merge)       +99.2 ps   to ``best_r`` of stage 4
+Bucket unit, other                         +99.2 ps   to ``best_r`` of stage 4
+Command engine, fetch address add          +190.2 ps  to ``ar_addr_r``
+Command engine, completion address adds    +357.8 ps  to ``aw_addr_r``
+Command engine, readback page              +617.3 ps  to ``entry_page_next_r``
+Command engine, any                        +72.0 ps   ``hdr_r`` to the executor's page sum
+Key extractor                              +666.0 ps  to ``window_r``
+Generation unit                            +411.9 ps  to ``queue_r``
+Resolver                                   +68.7 ps   ``i_res_tready`` to the result FIFO count
+Overflow bank                              +214.9 ps  to ``best_r`` of a compare node
+Counters                                   +200.3 ps  to ``sum_packet_hi_up_r``
+Scrubber                                   +175.8 ps  to ``word_r``
+Register block                             +179.6 ps  to ``hit_count_r``
+=========================================  =========  ============================================================
+
+The largest corner build (``PROFILE=ipv6 NUM_TREES=8 NODE_STAGES=20
+BUCKET_STAGES=16``) has not been synthesized. From the default run we
+estimate 5 to 6 million cells and 18 to 24 GB of memory, which this machine
+could not spare.
+
+Command engine and tree access paths
+------------------------------------
+
+``make synth`` on the default build with the RTL as it stood before these
+changes, ``cla_gen`` included, gave exactly the figures of the run that the
+previous release reported: 1,142,028 cells, a layout estimate of +12 ps, and
+-40.8 ps with ideal clocks at 46 endpoints (total -514.3 ps). Every other
+group met the clock. The failing paths were these:
+
+* Command engine (-40.8 ps, 8 endpoints). ``hdr_r`` of the executor to
+  ``entry_page_next_r`` of the completion unit. The queue added one to the
+  page of the readback address as it stored an entry, and synthesis built
+  the 52-bit increment as a chain of some 20 gates behind the executor's
+  header register.
+* Tree (-7.4 ps, 36 endpoints). ``clear_cs_r`` of level 11 to the write data
+  of the base RAM macros of levels 3 to 11. Levels 3 and up have one depth,
+  so synthesis merged their clear selects into one register, which then
+  drove the zero select of every data pin of nine levels.
+* Tree (-3.6 ps, 2 endpoints). ``acc_table_r`` to ``acc_data_b_r``. A scrub
+  loaded its read data only when the read was corrected, and the corrected
+  flag came from the return select of every level and table.
+
+We changed the RTL of each path. No latency and no value at a port changed,
+so the specification is unchanged.
+
+Page after a readback block
+  The executor adds one to the page of the readback address in its check
+  step, the cycle after it takes the descriptor, and hands the sum to the
+  completion queue with the reservation. The header does not change until
+  the descriptor executes, and an assertion checks the sum there. The queue
+  only stores it.
+
+Clear data of the tree levels
+  The tree resets its level access words to zero, and they stay zero until
+  the clear is done, because no op reaches the tree before then. The levels
+  write the words as they are during the clear, with no select in front of
+  the data pins, and an assertion in each level checks that the words are
+  zero whenever it clears. In attempt 1 the shared base word register then
+  drove some 40 macro pins and its own hold through one small inverter
+  (-217.2 ps at all 148 bits of the four trees). Since attempt 2 every level
+  keeps its own base word, loaded only for an op at that level, so each
+  register drives the pins of one level. That adds 37 registers per level.
+  The node word stays shared. It reaches one RAM per level and met the
+  clock in attempt 1.
+
+Scrub data
+  A scrub now takes its read data into ``acc_data_a_r`` and
+  ``acc_data_b_r`` in the fix state whether or not it writes it back, so the
+  corrected flag no longer enables the data bits. Without a write-back the
+  data is not used again.
+
+=========================================  ============  ============  ============
+Figure                                     Before        Attempt 1     Attempt 2
+=========================================  ============  ============  ============
+Worst setup slack, ideal clock             -40.8 ps      -217.2 ps     +68.7 ps
+Total negative slack, ideal clock          -514.3 ps     -27,178.9 ps  0 ps
+Failing endpoints, ideal clock             46            148           0
+Layout estimate                            +12 ps        +24 ps        +8 ps
+Cells                                      1,142,028     1,141,178     1,146,825
+Registers                                  193,368       193,484       195,334
+Command engine, any                        -40.8 ps      +111.3 ps     +72.0 ps
+Resolver                                   +32.3 ps      +146.4 ps     +68.7 ps
+Tree level, cycle 3                        +63.5 ps      +53.8 ps      +108.3 ps
+=========================================  ============  ============  ============
+
+All three columns are ``make synth`` on the default build. Attempt 1 held the
+page sum in the check step, the zero access words and the scrub data. Attempt
+2 added the base word of each level.
+
+Overflow bank compare
+---------------------
+
+In attempt 3 of the changes below (-63.8 ps), with ideal clocks and no buffer repair,
 44 endpoints of one group missed it,
 all bits of ``best_r`` in pair 104 of the overflow bank, from the rule id of
 entry 208. Synthesis had built the compare of the two records as a ripple
@@ -94,44 +205,8 @@ no ``best_r`` path is within 209 ps of the clock. We did not copy the select
 per part of the record. In a synthesis of one pair on its own, the copies
 were merged into one net and the cell count did not change.
 
-That run (layout estimate +12 ps, 1,142,028 cells) misses with ideal clocks
-at 46 endpoints in two other units, -40.8 ps at worst:
-
-* Command engine (-40.8 ps, 8 endpoints). ``hdr_r`` of the executor to
-  ``entry_page_next_r`` of the completion unit.
-* Tree (-7.4 ps, 38 endpoints). ``clear_cs_r`` of level 11 to the
-  write data of the base RAM macros of other levels (36), and ``acc_table_r``
-  to ``acc_data_b_r`` of the tree (2, -3.6 ps).
-
-In the first run every other group met the clock. The worst slack of each
-register group, with ideal clocks, is from the first run, except the
-overflow bank row, which is from the second:
-
-=========================================  =========  ============================================================
-Group                                      Slack      Worst path
-=========================================  =========  ============================================================
-Tree level, cycle 1 (read, syndrome)       +147.2 ps  level 1 one-hot read address to ``sum_leaf_low_r``
-Tree level, cycle 2 (correct, count, add)  +65.0 ps   ``syndrome_high_r`` to ``child_carry_r`` (level 6)
-Tree level, cycle 3 (child select)         +79.3 ps   ``node_fail_r`` to the address of level 3's base RAM
-Tree leaf                                  +412.8 ps  leaf RAM read row to ``leaf_syndrome_r``
-Bucket stage, cycle 1 (read, syndrome)     +201.4 ps  macro read row to ``syndrome_r``
-Bucket stage, cycle 2 (correct, compare)   +352.4 ps  ``syndrome_r`` to the range compare registers
-Bucket stage, cycle 3 (match, merge)       +166.7 ps  ``rule_id_r`` to ``best_r`` of the same stage
-Bucket unit, other                         +166.7 ps  ``rule_id_r`` to ``best_r`` of the same stage
-Command engine, fetch address add          +268.0 ps  ``fetch_index_r`` to ``ar_addr_r``
-Command engine, completion address adds    +624.4 ps  ``write_r`` to ``aw_addr_r``
-Command engine, any                        +107.7 ps  ``slot_r`` to ``entry_cpl_addr_r``
-Key extractor                              +671.8 ps  ``in_offset_r`` to ``window_r``
-Generation unit                            +407.9 ps  ``live_r`` to ``queue_r``
-Resolver                                   +54.0 ps   ``i_res_tready`` to the result FIFO count
-Overflow bank                              +209.6 ps  ``slot_word_r`` of an entry to its ``candidate_r``
-Counters                                   +213.3 ps  ``s2_syndrome_low_r`` to ``s3_byte_carry_r``
-Scrubber                                   +144.6 ps  ``o_scrub_done`` of the generation unit to ``word_r``
-Register block                             +150.8 ps  error log count to the log RAM
-=========================================  =========  ============================================================
-
-Changes of this release
------------------------
+Register block and tree level paths
+-----------------------------------
 
 The run before these changes, of ``make synth`` on the same build, missed
 the clock by 90.1 ps with ideal clocks, at 82 endpoints (total -2,981.6 ps,
@@ -211,7 +286,7 @@ Attempt 1 held the register block counts and read select, the one-hot read
 address of the flop form and the two compares per depth. Attempt 2 added the
 depth classes and the one-hot read row of the macro form. Attempt 3 added the
 low base bits of cycle 1. The overflow-bank compare came after it and is
-described under Results. From attempt 3 on,
+described under `Overflow bank compare`_. From attempt 3 on,
 the cycle 1 group also ends at the one-hot base syndrome halves and at the
 two new registers, and its worst path now ends at ``sum_leaf_low_r``.
 
@@ -222,7 +297,7 @@ through the child select to the next level's address) did not change, and
 it still meets the clock. The overflow bank's path is a compare of
 two best records that selects a record, with a fan-out of some 45 on the
 select. In attempt 3 it is the only group that misses, as described under
-Results.
+`Overflow bank compare`_.
 
 Earlier changes
 ---------------
