@@ -78,10 +78,11 @@ Failing endpoints, ideal clock             0
 =========================================  ====================
 
 Both figures meet the clock. The worst path with ideal clocks runs from the
-``i_res_tready`` port into the count of the result FIFO. The run took 42
-minutes of wall time on a loaded machine with 4 threads. Its first run, on the
-RTL before the access-path changes and on a machine less loaded, took
-19 minutes of wall time and 842 s of processor time, with a peak of 4.0 GB, so
+``i_res_tready`` port into the count of the result FIFO. The run took
+37 minutes of wall time and 954 s of processor time with 4 threads, on a
+machine loaded by other jobs, with a peak of 4.0 GB. The run on the RTL
+before the access-path changes, on a less loaded machine, took 19 minutes of
+wall time and 842 s of processor time. Mostly one thread works, so
 ``make synth`` needs well over five minutes on two cores.
 
 The worst slack of each register group, with ideal clocks:
