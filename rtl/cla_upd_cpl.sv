@@ -244,6 +244,7 @@ module cla_upd_cpl
       burst_r    <= 1'b0;
       aw_valid_r <= 1'b0;
       w_valid_r  <= 1'b0;
+      w_left_r   <= '0;
       bready_r   <= 1'b0;
       resp_r     <= '0;
       out_r      <= '0;
