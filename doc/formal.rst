@@ -64,9 +64,12 @@ Set                Properties                              Engine              R
                    descriptor only after an OKAY
                    response to its completion, once.
                    No more than ``ENTRIES`` are held,
-                   bursts never overlap, and a due
+                   bursts never overlap, a due
                    completion starts within two idle
-                   cycles.
+                   cycles, and no reservation is made
+                   in the cycle of a restart (against a
+                   model of the executor's halt, not
+                   ``cla_upd_exec`` itself).
 ``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 104 s
                                                            cycles (``abc
                                                            bmc3``)
@@ -74,6 +77,12 @@ Set                Properties                              Engine              R
                    error and a restart retires within 14
                    cycles, so the bounded sets reach that
                    case
+``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 16 s
+                   (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
+                   ``cla_ovf``) equals the plain compare
+                   of ``{!hit, prio, rule_id}`` for every
+                   pair of records, the first record
+                   winning a tie
 =================  ======================================  ==================  ==============
 
 The times are those of one ``make formal`` run with ``JOBS=4`` on an
