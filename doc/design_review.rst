@@ -26,9 +26,11 @@ list when it fails.
      - Per-generation fields sit in storage of their own: two child-base
        SRAMs per level, two visibility SRAMs per tree, root registers per
        generation.
-     - ``finding1_base_write`` (top level), and the ``interlock`` proof of
-       ``make formal``: no write of generation ``g`` storage is dispatched
-       while a lookup of ``g`` is in flight (see :doc:`formal`).
+     - ``finding1_base_write`` (top level), the ``interlock`` proof of
+       ``make formal`` (no write of generation ``g`` storage is dispatched
+       while a lookup of ``g`` is in flight), and ``top_write`` of
+       ``make formal-top``, which checks the same at the RAM pins of
+       ``cla_top`` to a bound of 22 cycles (see :doc:`formal`).
    * - 2
      - After a ``COMMIT``, an ``ACT_WR`` to an action index that only the old
        generation still reaches lands while old keys are in flight, and an
@@ -44,8 +46,11 @@ list when it fails.
      - high
      - Only host operations force slots. Scrubs use natural gaps, and a host
        operation displaces a scrub that has not read yet.
-     - ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit); the top-level
-       tests are listed in :doc:`test_plan`.
+     - ``ecc_scrub_rate`` (top level, 200K keys on every cycle with the
+       scrubber running, no input stall and no result bubble),
+       ``scrub_host_race`` (top level, a scrub and a host write to one word
+       in both orders), ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit, a
+       host write displacing a waiting scrub).
    * - 4
      - SECDED correction, an 8:1 field select and a compare in one cycle take
        about 2.8 ns at the slow corner against 1.667 ns.
@@ -61,9 +66,12 @@ list when it fails.
      - high
      - Constant level-depth table, a separate leaf SRAM, a fixed match type
        per field for compact slots, push-up in the builder.
-     - ``builder_fit`` (builder; the ACL-style table fits, the firewall-style
-       table does not yet, see :doc:`builder`), and ``random_lookup_seed41``
-       and ``builder_update``, which load builder tables at the top level.
+     - ``builder_fit`` (builder; both tables fit and bytes per rule are
+       printed, see :doc:`builder`), ``full_acl`` and ``full_fw`` of
+       ``make test-full`` (both tables loaded through the ring into the
+       default build and checked against the reference model, outside CI),
+       and ``random_lookup_seed41`` and ``builder_update``, which load
+       builder tables at the top level.
    * - 6
      - The action read and the counter update start together, so an
        uncorrectable action word cannot move the hit to the fail-closed
