@@ -166,10 +166,9 @@ Coverage
 --------
 
 The Coverage section of :doc:`testbench` describes what ``make coverage``
-runs, the files it leaves out and why, and the last figures: 99.1% of lines
-and 94.5% of branches of ``rtl/``, from the 64 unit tests and eight top-level
-tests on ``NUM_TREES=1 OVF_ENTRIES=32``. The test plan has no cover groups,
-so user coverage is not collected.
+runs, the files it leaves out and why, the cover points of the five corner
+cases of the requirements and of the four invariant checks, and the last
+figures with the tests that were run.
 
 Results
 -------
@@ -177,9 +176,8 @@ Results
 CI runs the whole list on the default build and shorter lists on the other
 shipped builds and the corner builds, as set out in the "Builds in CI"
 section of :doc:`testbench`. Every test that CI runs passes except those
-listed in ``dv/tests/known_failures.txt``, which holds one test:
-``builder_fit`` on every build, because the 16K-rule firewall-style table
-does not fit the default memories (:doc:`builder`).
+listed in ``dv/tests/known_failures.txt``, which lists none on the shipped
+builds.
 
 Not covered yet
 ---------------
@@ -187,9 +185,12 @@ Not covered yet
 * The formal proofs (``make formal``, see :doc:`formal`) cover the write
   interlock of ``cla_gen``, the order of the credit loop and the result
   FIFO, and the order of the command engine's completions (the last to a
-  bound of 13 or 14 cycles). They do not cover the tree, bucket and resolver
-  pipelines, whose order rests on the fixed latency that the simulation
-  checks on every key.
+  bound of 13 or 14 cycles). ``make formal-top`` checks result order and
+  the generation write rule on the whole of ``cla_top`` of the smallest
+  build, to bounds of 40 and 22 cycles, short of the latency plus the FIFO
+  depth. Beyond those bounds the order of the tree, bucket and resolver
+  pipelines rests on the fixed latency that the simulation checks on every
+  key.
 
 ECC, scrubber and key-profile tests
 -----------------------------------
