@@ -16,7 +16,7 @@ from layout import LAYOUTS, Geometry
 from make_cases import host_rule, wildcard
 from layout import RANGE
 from rules import Rule, RuleSet
-from update import Table
+from update import Table, UpdateError
 from walker import Walker, TableError
 
 IPV4 = LAYOUTS["ipv4"]
@@ -247,6 +247,21 @@ class UpdateTest(unittest.TestCase):
                          [("insert", Rule(9000, 0, extra[0].fields, "DENY"))], [("delete", 9000)]]
                 run_steps(self, geometry, initial, steps, key_count=1200, aim=extra,
                           watch=watch)
+
+    def test_whole_load_refuses_rebuild(self):
+        initial = rule_set(IPV4, "acl", 200, 17)
+        geometry = Geometry(IPV4, 2, 12, 8, None, 4)
+        table = Table(geometry)
+        forest = table.load(initial, whole=True)
+        self.assertIsNone(forest.geo.region)
+        epochs = [(table.commit(), dict(table.actions))]
+        for rule in initial.rules[:20]:
+            table.delete(rule.rule_id)
+        epochs.append((table.commit(), dict(table.actions)))
+        check_epochs(geometry, table.take(), epochs, keys(IPV4, initial.rules, 600, 17),
+                     both=True)
+        with self.assertRaises(UpdateError):
+            table.rebuild(1)
 
     def test_bad_update_is_caught(self):
         initial = rule_set(IPV4, "acl", 80, 16)

@@ -211,13 +211,17 @@ class Table:
 
     # Loading
 
-    def load(self, ruleset, options=None):
+    def load(self, ruleset, options=None, whole=False):
         """Builds the whole table into region 0 of every tree and the bank.
         Rules that the build left out of a node because a better rule hides
         them there are noted with the hiding rule, so that its delete can
-        put them back."""
+        put them back. With whole, the build takes the whole memory, as the
+        fit check's does, and a rebuild is refused for want of a spare half."""
         options = options or Options()
-        geo = self.geo.with_region(0)
+        region = None if whole else 0
+        geo = self.geo.with_region(region)
+        if whole:
+            self.trees = [TreeState(self.geo, None) for _ in range(self.geo.num_trees)]
         forest = Forest(ruleset, geo, options)
         self.actions = dict(forest.actions)
         self.records = {name: ruleset.actions.get(name, index)
@@ -776,6 +780,8 @@ class Table:
         own rules and every rule of the bank, and swaps the root. Bank entries
         whose rules the new tree holds are given back."""
         state = self.trees[t]
+        if state.region is None:
+            raise UpdateError(f"tree {t}: the table takes the whole memory, no half is spare")
         bank_rules = [r for r in self.bank if r not in (None, DYING)]
         unplaced = [rule_id for rule_id in self.rules
                     if rule_id not in bank_rules
