@@ -45,8 +45,10 @@ class Updates:
         self.rng = random.Random(f"full_updates:{style}:{seed}")
         self.fresh = rule_set(layout, style, count, seed + 2000).rules
         self.rng.shuffle(self.fresh)
-        self.loaded = list(table.rules)
+        self.loaded = [r for r in table.rules if r not in table.hidden]
         self.rng.shuffle(self.loaded)
+        self.hiding = sorted(table.hidden)
+        self.rng.shuffle(self.hiding)
         self.inserted = []
         self.next_id = max(table.rules) + 1
         self.changed = []
@@ -73,7 +75,14 @@ class Updates:
         return True
 
     def delete(self):
-        pool = self.inserted if self.inserted and self.rng.random() < 0.4 else self.loaded
+        # Hiding rules are few, so they get a share of their own
+        roll = self.rng.random()
+        if self.hiding and roll < 0.3:
+            pool = self.hiding
+        elif self.inserted and roll < 0.6:
+            pool = self.inserted
+        else:
+            pool = self.loaded
         victim = pool.pop(self.rng.randrange(len(pool)))
         table = self.table
         rule = table.rules[victim]
