@@ -189,6 +189,15 @@ class Table:
         self._begin()
         return self.ruleset()
 
+    def copy(self):
+        """A deep copy that can carry on the open transaction. The pending
+        node and leaf writes are keyed by object, so the copy keys its own
+        again."""
+        other = copy.deepcopy(self)
+        other.dirty_nodes = {id(v[1]): v for v in other.dirty_nodes.values()}
+        other.dirty_leaves = {id(v[1]): v for v in other.dirty_leaves.values()}
+        return other
+
     def ruleset(self):
         rules = sorted(self.rules.values(), key=lambda r: r.rule_id)
         return RuleSet(self.layout, rules, dict(self.records))
