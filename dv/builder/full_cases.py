@@ -2,7 +2,6 @@
 """Writes the full-size table cases of the long top-level tests (make test-full)."""
 
 import argparse
-import copy
 import os
 import random
 import sys
@@ -36,8 +35,8 @@ class Updates:
 
     An insert that finds the trees and the bank full is taken back with a
     delete of the same rule. A delete of a rule that hides others puts them
-    back, which can need room that is not there either, so such a delete
-    runs on a copy of the table and is dropped when it fails.
+    back, which can need room that is not there either, so a copy of the
+    table is kept before such a delete and taken instead when it fails.
     """
 
     def __init__(self, table, style, seed, layout, count):
@@ -92,9 +91,7 @@ class Updates:
         else:
             back = {r for t, r in hidden if r in table.rules and r in table.trees[t].rules}
 
-            # The copy shares the rules, which no update changes
-            shared = {id(r): r for r in table.rules.values()}
-            saved = copy.deepcopy(table, shared)
+            saved = table.copy()
             try:
                 table.delete(victim)
             except UpdateError:
