@@ -175,7 +175,7 @@ FULL_TEST_TIMEOUT ?= 10800
 
 .PHONY: full-cases test-full
 
-# The two tables are built side by side, about 13 and 20 minutes
+# The two tables are built side by side
 full-cases: venv
 	@mkdir -p $(FULL_CASE_DIR)
 	@pids=""; \
@@ -193,6 +193,7 @@ full-cases: venv
 	else \
 	  echo "FAIL full-cases $(BUILD_NAME) ($${failed# }; logs in $(FULL_CASE_DIR))"; \
 	  for style in $$failed; do tail -5 $(FULL_CASE_DIR)/$$style.log | sed 's/^/  /'; done; \
+	  exit 1; \
 	fi
 
 test-full: full-cases
