@@ -497,3 +497,66 @@ the mutants there.
 ``make test`` starts the longest tests first, in the order of the times in
 ``dv/tests/durations.txt``. A test missing there counts as long. Every run
 writes the times it took to ``durations.txt`` in its test folder.
+
+Full-size tables
+----------------
+
+Two top-level tests load the fit check's tables at full size: the 32K-rule
+ACL-style table (``full_acl``) and the 16K-rule firewall-style one
+(``full_fw``), both from seed 1. ``make full-cases`` has the table builder
+load each table over the whole memory of every tree and of the overflow
+bank, as the fit check builds it, and then make 500 inserts and deletes in
+ten ``COMMIT`` transactions of 50. The rules that hide others inside some
+node take a share of the deletes, so the builder has to put the hidden rules
+back. Before a case is written, the builder's walker checks 20,000 keys
+after the load (half of them at rule corners) and 3,000 update keys at every
+epoch and in both generations at the end against a linear search. The case
+files are described at the top of ``cla_tests_full.sv``.
+
+The test places the load on the ring, sends the load keys against the first
+epoch and reads every counter they reached. It then places the update
+descriptors with the 10,000 update keys running, a share of them behind each
+``COMMIT``, and ends with a read of every counter. The scoreboard checks
+every result against the reference model as in any other test.
+
+A table over the whole memory leaves no spare half, so the builder refuses to
+rebuild a tree. An insert that finds every tree and the bank full is
+therefore taken back, and so is a delete of a hiding rule whose hidden rules
+find no room. The case log gives both counts.
+
+The tests are outside CI because ``make test-full`` takes about 25 minutes
+on two cores: the case builds run side by side for up to 15 minutes, and
+each test runs for 8 to 10 minutes in the simulator. The target builds the
+cases into ``build/cases-full`` and runs both tests. These figures are from
+``make test-full`` on the default build with ``JOBS=2``:
+
+======================================  ====================  ====================
+Figure                                  ``full_acl``          ``full_fw``
+======================================  ====================  ====================
+Rules placed                            32,768 of 32,768      16,384 of 16,384
+                                        (none in the bank)    (245 in the bank)
+Rules that hide others                  43                    382
+Descriptors to the first ``COMMIT``     67,606                44,554
+Descriptors in all                      87,933                74,054
+Cycles of the load                      540,872               356,468
+Results checked, mismatches             30,000, none          30,000, none
+Counter reads                           5 counters, twice     4 counters, twice
+Inserts placed (refused)                259 (none)            217 (67)
+Deletes made (of hiding rules)          241 (43)              283 (76)
+Deletes of hiding rules refused         none                  15
+Hidden rules put back                   46                    106
+Time of the case build                  537 s                 865 s
+Time in the simulator                   576 s                 461 s
+======================================  ====================  ====================
+
+In that run the ``full_fw`` case build stopped, because the walker caught a
+leaf write that the running generation could still reach. The fault was in
+the case generator's copy of the table, kept for a refused delete, and not in
+the builder's delete. The ``full_fw`` figures come from the case build run
+again after the fix and from the test run alone by ``make test`` on the
+full-size list, with the same seeds.
+
+To see the test fail, one rule's action was changed in every load descriptor
+that writes it, in a scratch copy of the ``full_fw`` case cut to 3,000 load
+keys and no updates. The test failed at the first key that reached the rule
+and reported 957 errors.
