@@ -215,7 +215,12 @@ leaves with their word positions, each merged bucket stage by stage, the
 bank, and the free words of each tree's half of the memories. A table meant
 for updates is loaded whole into the lower half of every tree. It is built
 with hidden rules dropped like any other, and the image keeps, for every
-hiding rule, the trees and rules it hid.
+hiding rule, the trees and rules it hid. ``load(..., whole=True)`` builds
+over the whole memory instead, as the fit check does, for tables too large
+for one half (the full-size tests). Inserts and deletes work the same there,
+but a rebuild is refused because no half is spare. ``Table.copy()`` gives a
+copy that can carry on the open transaction, so a caller can take back an
+update that failed.
 
 Changes are grouped into transactions. Inside one, every new shared word
 goes where the running generation ``C`` cannot reach it, and the bases,
