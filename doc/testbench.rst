@@ -642,29 +642,32 @@ Build                                  List in CI
 =====================================  ==========================================
 ipv4, 4 trees, 12 levels, 8 stages     Whole list
 ipv4, 1 tree, 20 levels, 16 stages     Short list, the depth list below and
-                                       unit tests
+                                       unit tests but four tree tests
 ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
                                        lint only)
 min, 1 tree, 4 levels, 2 stages,       Short list and unit tests
 no overflow bank
-ipv4, 8 trees, 512 overflow entries    Short list, ``ovf_directed`` and unit
+ipv4, 8 trees, 512 overflow entries    Short list but ``latency``,
+                                       ``ovf_directed`` and unit tests but four
+                                       tree tests
+ipv6, 8 trees, 20 levels, 16 stages    ``four_rule``, ``latency``, the layout
+                                       list below and unit tests but four tree
                                        tests
-ipv6, 8 trees, 20 levels, 16 stages    Short list, the layout list below and
-                                       unit tests
 =====================================  ==========================================
 
 The short list is ``four_rule``, ``random_lookup`` and ``latency``, which
 walk every tree and bucket stage and check the pipeline length. The build of
 20 levels adds the tests that depend on depth: the table builder at that
-depth (``builder_update``, ``random_lookup_seed41``), the write rate with and
-without counter reads (``host_write_rate`` and its seeds 30 and 31), the full
-rate (``throughput_200k``), the counter pipeline and result FIFO under
-traffic (``ctr_read_clear_traffic``, ``finding7_fifo``) and an ECC lookup
-(``ecc_lookup_single``). The largest corner build adds the tests that depend
-on the ``ipv6`` layout and on eight trees: a larger builder table
-(``builder_update_seed43``), the write rate with counter reads
-(``host_write_rate_seed30``) and the range fields of the overflow bank
-(``ovf_range``). The other builds run ``throughput_200k`` with 20,000 keys
+depth (``builder_update``), the write rate with and without counter reads
+(``host_write_rate`` and its seeds 30 and 31), the full rate
+(``throughput_200k``), and the counter pipeline and result FIFO under traffic
+(``ctr_read_clear_traffic``, ``finding7_fifo``). The largest corner build
+adds the tests that depend on the ``ipv6`` layout and on eight trees: the
+write rate with counter reads (``host_write_rate_seed30``) and the range
+fields of the overflow bank (``ovf_range``). Four tree unit tests
+(``tree_random``, ``tree_ecc``, ``tree_access_under_traffic`` and
+``tree_scrub``) run on the default build only, and ``tree_malformed`` runs
+on every build, because it walks the last level of each. The other builds run ``throughput_200k`` with 20,000 keys
 (``+KEYS=20000``) where the default build runs 200,000, because the pipeline
 reaches its steady state within a few hundred keys.
 
@@ -674,8 +677,9 @@ command engine alone, the key profiles in ``cla_key`` alone, and the other
 tests check behaviour that the build parameters do not change. The longer
 lists that these builds ran in CI before (the short list with
 ``builder_update``, ``host_write_rate`` and the ``ovf_`` tests, and on the
-20-level and largest builds the counter, credit and ECC tests as well) now
-run in ``make release``, with the whole mutant table. CI runs the first two
+20-level and largest builds the counter, credit and ECC tests, the larger
+builder tables, ``random_lookup`` on the largest build and the four tree unit
+tests as well) now run in ``make release``, with the whole mutant table. CI runs the first two
 rows of each unit of the mutant table (``MUTANT_PER_UNIT=2``).
 
 A unit test whose testbench top takes none of the parameters that differ from
