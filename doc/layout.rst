@@ -12,29 +12,29 @@ Reduced build
 
 ``make pnr`` takes the parameters of ``PNR_BUILD`` in the Makefile:
 
-==================  ===========  ========  ==========================================
-Parameter           Default      Layout    Why
-==================  ===========  ========  ==========================================
-``PROFILE``         ``ipv4``     ``min``   The key extractor and every compare grow
-                                           with the key. ``min`` still has a prefix
-                                           field and a range field.
-``NUM_TREES``       4            1         One tree pipeline and its bucket unit.
-                                           The resolver still picks between the tree
-                                           and the overflow bank.
-``NODE_STAGES``     12           4         Levels 0 to 2 have fixed depths, so four
-                                           levels give the three fixed levels and
-                                           one shared-depth level.
-``BUCKET_STAGES``   8            4         ``ovf_directed`` needs four bucket stages.
-``OVF_ENTRIES``     256          8         Some entries, so that the bank's compare
-                                           and min-tree are built.
-``NODES_PER_TREE``  4096         292       Level 3 gets 128 words.
-``LEAVES_PER_TREE`` 8192         2048      One leaf macro.
-``RULE_SLOTS``      49152        512       128 buckets per stage, which the fixed
-                                           indices of the engine's unit tests
-                                           need. A slot RAM stays in macros.
-``ACTIONS``         8192         2048      Action records and both counter copies
-                                           stay in macros.
-==================  ===========  ========  ==========================================
+===================  ===========  ========  ==========================================
+Parameter            Default      Layout    Why
+===================  ===========  ========  ==========================================
+``PROFILE``          ``ipv4``     ``min``   The key extractor and every compare grow
+                                            with the key. ``min`` still has a prefix
+                                            field and a range field.
+``NUM_TREES``        4            1         One tree pipeline and its bucket unit.
+                                            The resolver still picks between the tree
+                                            and the overflow bank.
+``NODE_STAGES``      12           4         Levels 0 to 2 have fixed depths, so four
+                                            levels give the three fixed levels and
+                                            one shared-depth level.
+``BUCKET_STAGES``    8            4         ``ovf_directed`` needs four bucket stages.
+``OVF_ENTRIES``      256          8         Some entries, so that the bank's compare
+                                            and min-tree are built.
+``NODES_PER_TREE``   4096         292       Level 3 gets 128 words.
+``LEAVES_PER_TREE``  8192         2048      One leaf macro.
+``RULE_SLOTS``       49152        512       128 buckets per stage, which the fixed
+                                            indices of the engine's unit tests
+                                            need. A slot RAM stays in macros.
+``ACTIONS``          8192         2048      Action records and both counter copies
+                                            stay in macros.
+===================  ===========  ========  ==========================================
 
 The four depths are build parameters of the Makefile. Only a depth that
 differs from its default becomes a define (``CLA_NODES_PER_TREE`` and so on),
@@ -122,8 +122,8 @@ Total power                         169 mW           186 mW
 ==================================  ==================================
 Figure                              Value
 ==================================  ==================================
-Standard cells (tap cells included,  150,648 (10,159 of them hold
-fill cells not)                     buffers of the clock tree step)
+Standard cells, taps included,      150,648 (10,159 of them hold
+fill cells not                      buffers of the clock tree step)
 Macros                              79
 Core area                           136,327 um\ :sup:`2`
 Utilization (macros included)       42.1 %
