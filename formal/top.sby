@@ -69,6 +69,7 @@ cla_ram_1r1w_flops.sv
 ../rtl/cla_upd.sv
 cla_upd_free.sv
 ../rtl/cla_csr_count.sv
+../rtl/cla_csr_log.sv
 ../rtl/cla_csr.sv
 ../rtl/cla_ecc.sv
 ../rtl/cla_top.sv
@@ -108,6 +109,7 @@ cla_upd_exec.sv
 cla_upd_cpl.sv
 cla_upd.sv
 cla_csr_count.sv
+cla_csr_log.sv
 cla_csr.sv
 cla_ecc.sv
 cla_top.sv
@@ -144,6 +146,7 @@ cla_res.sv
 cla_ctr.sv
 cla_upd_free.sv
 cla_csr_count.sv
+cla_csr_log.sv
 cla_csr.sv
 cla_ecc.sv
 cla_top.sv

@@ -170,7 +170,6 @@ module cla_csr
   localparam int unsigned DIRECT_WORDS = 32'(A_SCRUB_POS) + 1;
   localparam int unsigned TABLE_WORDS = 2 * NUM_TABLES;
   localparam int unsigned EVENT_SOURCES = 3;
-  localparam int unsigned LOG_W = $bits(log_entry_t);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -275,19 +274,13 @@ module cla_csr
   logic       [            31:0] table_uncorr       [   NUM_TABLES];
 
   // Error log
-  logic                          log_overflow_r;
-  logic                          res_held_r;
-  log_entry_t                    res_held_entry_r;
-  logic                          scrub_held_r;
-  log_entry_t                    scrub_held_entry_r;
-  logic                          log_offer;
-  logic                          log_push;
-  log_entry_t                    log_push_entry;
-  logic                          log_ready;
+  logic                          log_overflow;
   logic                          log_valid;
-  logic       [       LOG_W-1:0] log_data;
+  log_entry_t                    log_data;
   logic       [ LOG_COUNT_W-1:0] log_count;
-  logic                          log_pop;
+  logic                          log_read;
+  logic                          log_clear_overflow;
+  logic                          log_enter;
   logic                          log_drop;
 
   // Handshakes
@@ -323,9 +316,9 @@ module cla_csr
       write_strobe_r <= i_csr_wstrb;
     end
     if (read) begin
-      read_ok_r   <= read_ok;
+      read_ok_r <= read_ok;
       read_word_r <= read_word;
-      read_log_r  <= read_ok && read_word == A_ERR_LOG_HI;
+      read_log_r <= read_ok && read_word == A_ERR_LOG_HI;
       read_direct_r <= 32'(read_word) < DIRECT_WORDS ? DIRECT_WORDS'(1) << read_word : '0;
       read_table_r <= read_word >= A_ECC_T_FIRST && read_word <= A_ECC_T_LAST ?
           TABLE_WORDS'(1) << (read_word - A_ECC_T_FIRST) : '0;
@@ -406,7 +399,7 @@ module cla_csr
         A_GEN:            value = 32'(i_gen);
         A_LIVE0:          value = 32'(i_live0);
         A_LIVE1:          value = 32'(i_live1);
-        A_ERR_LOG_STATUS: value = {log_overflow_r, 26'd0, log_count};
+        A_ERR_LOG_STATUS: value = {log_overflow, 26'd0, log_count};
         A_ERR_LOG_LO:     value = log_valid ? log_data[31:0] : '0;
         A_ERR_LOG_HI:     value = log_valid ? log_data[63:32] : '0;
         A_ECC_CORR_CNT:   value = corr_count;
@@ -485,7 +478,7 @@ module cla_csr
     int_set[INT_ECC_UNCORR] = uncorr_events_r != '0 || scrub_uncorr_r;
     int_set[INT_LOG_OVF]    = log_drop;
     int_set[INT_CLEAR_DONE] = i_clear_done && !clear_done_r;
-    int_set[INT_LOG]        = log_push && log_ready;
+    int_set[INT_LOG]        = log_enter;
   end
 
   // Host writes and engine updates
@@ -735,99 +728,31 @@ module cla_csr
     );
   end
 
-  // Error log arbitration. One entry enters per cycle, in the order engine,
-  // waiting lookup entry, new lookup entry, waiting scrub entry, new scrub
-  // entry. A lookup or scrub entry that loses waits in the holding register
-  // of its source; one that finds that register taken and not leaving is
-  // dropped.
-  typedef enum logic [2:0] {
-    FROM_NONE,
-    FROM_UPD,
-    FROM_RES_HELD,
-    FROM_RES,
-    FROM_SCRUB_HELD,
-    FROM_SCRUB
-  } log_source_e;
+  // Error log
+  assign log_read = read_pending_r && read_log_r;
+  assign log_clear_overflow = write_reg && write_word_r == A_ERR_LOG_STATUS &&
+      write_strobe_r[3] && write_data_r[31];
 
-  log_source_e log_from;
-  logic        corr_refused;
-  logic        res_lost;
-  logic        scrub_lost;
-  logic        res_hold;
-  logic        scrub_hold;
-
-  function automatic logic corrected_code(input log_code_e code);
-    return code inside {LOG_LOOKUP_CORR, LOG_READ_CORR, LOG_SCRUB_CORR};
-  endfunction
-
-  always_comb begin
-    log_from       = FROM_NONE;
-    log_push_entry = i_log_upd;
-    if (i_log_upd_valid) begin
-      log_from = FROM_UPD;
-    end else if (res_held_r) begin
-      log_from       = FROM_RES_HELD;
-      log_push_entry = res_held_entry_r;
-    end else if (i_log_res_valid) begin
-      log_from       = FROM_RES;
-      log_push_entry = i_log_res;
-    end else if (scrub_held_r) begin
-      log_from       = FROM_SCRUB_HELD;
-      log_push_entry = scrub_held_entry_r;
-    end else if (i_log_scrub_valid) begin
-      log_from       = FROM_SCRUB;
-      log_push_entry = i_log_scrub;
-    end
-  end
-
-  // A corrected entry takes its turn and is dropped while the log holds 8 or more
-  assign log_offer = log_from != FROM_NONE;
-  assign corr_refused = log_offer && corrected_code(
-      log_push_entry.code
-  ) && 32'(log_count) >= LOG_CORR_LIMIT;
-  assign log_push = log_offer && !corr_refused;
-  assign res_lost = i_log_res_valid && res_held_r && log_from != FROM_RES_HELD;
-  assign scrub_lost = i_log_scrub_valid && scrub_held_r && log_from != FROM_SCRUB_HELD;
-  assign res_hold = i_log_res_valid && log_from != FROM_RES && !res_lost;
-  assign scrub_hold = i_log_scrub_valid && log_from != FROM_SCRUB && !scrub_lost;
-
-  assign log_drop = (log_push && !log_ready) || corr_refused || res_lost || scrub_lost;
-  assign log_pop = read_pending_r && read_log_r && log_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      res_held_r     <= 1'b0;
-      scrub_held_r   <= 1'b0;
-      log_overflow_r <= 1'b0;
-    end else begin
-      res_held_r   <= (res_held_r && log_from != FROM_RES_HELD) || res_hold;
-      scrub_held_r <= (scrub_held_r && log_from != FROM_SCRUB_HELD) || scrub_hold;
-      if (write_reg && write_word_r == A_ERR_LOG_STATUS && write_strobe_r[3] && write_data_r[31]) begin
-        log_overflow_r <= log_drop;
-      end else if (log_drop) begin
-        log_overflow_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (res_hold) res_held_entry_r <= i_log_res;
-    if (scrub_hold) scrub_held_entry_r <= i_log_scrub;
-  end
-
-  cla_fifo #(
-      .WIDTH(LOG_W),
-      .DEPTH(LOG_DEPTH)
+  cla_csr_log #(
+      .DEPTH     (LOG_DEPTH),
+      .CORR_LIMIT(LOG_CORR_LIMIT)
   ) u_log (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (log_push),
-      .o_in_ready (log_ready),
-      .i_in_data  (log_push_entry),
-      .o_out_valid(log_valid),
-      .i_out_ready(log_pop),
-      .o_out_data (log_data),
-      .o_count    (log_count)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_log_upd_valid  (i_log_upd_valid),
+      .i_log_upd        (i_log_upd),
+      .i_log_res_valid  (i_log_res_valid),
+      .i_log_res        (i_log_res),
+      .i_log_scrub_valid(i_log_scrub_valid),
+      .i_log_scrub      (i_log_scrub),
+      .i_pop            (log_read),
+      .i_clear_overflow (log_clear_overflow),
+      .o_valid          (log_valid),
+      .o_entry          (log_data),
+      .o_count          (log_count),
+      .o_overflow       (log_overflow),
+      .o_enter          (log_enter),
+      .o_drop           (log_drop)
   );
 
   // Outputs
@@ -873,21 +798,6 @@ module cla_csr
       o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
       o_csr_rdata
   ));
-
-  a_log_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_count) <= LOG_DEPTH);
-
-  a_log_corr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_push && corrected_code(
-      log_push_entry.code
-  ) |-> 32'(log_count) < LOG_CORR_LIMIT);
-
-  // A waiting entry leaves before any newer one of its source
-  a_log_res_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_held_r |-> log_from != FROM_RES);
-
-  a_log_scrub_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_held_r |-> log_from != FROM_SCRUB);
 
   a_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
