@@ -176,6 +176,19 @@ port for the next cycle; that is the only slot a scrub takes from keys.
 Finished scrubs go back to the scrubber one per cycle, round robin over the
 units, because on large builds the idle units alone fill every cycle.
 
+Registers and error log
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``cla_csr`` holds the AXI4-Lite slave, the registers, the interrupts and the
+event counts. Each saturating count is an instance of ``cla_csr_count``. The
+error log sits in ``cla_csr_log``, which picks one of the engine's, the
+lookups' and the scrubber's entries per cycle, keeps a lookup or scrub entry
+that lost its turn in a holding register of its source, and stores entries
+in a 16-entry ``cla_fifo``. ``cla_csr`` decodes the register accesses to the
+log and reads its oldest entry, count and ``OVERFLOW`` bit in the read mux.
+The log's assertions check that every entry either enters the FIFO, waits
+or is dropped with ``OVERFLOW`` set, and never enters twice.
+
 Generations and table access
 ----------------------------
 
