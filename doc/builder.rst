@@ -357,6 +357,14 @@ Case                Contents
                     deletes on the rebuilt table
 ==================  ==========================================================
 
+``wildcard_push`` places two leaves' worth of service rules
+(``2 * BUCKET_STAGES``) ahead of the wildcard. With one tree and the small
+memories of the layout's reduced build, the wildcard then splits both leaves
+that hang from the root or goes to the bank, whatever the load. The case
+therefore tries one leaf's worth (``BUCKET_STAGES``) after every load with
+two has failed. Builds that found a table with two, the default build among
+them, get the same table as before.
+
 The update cases replay through the ``builder_update`` test with
 ``+CASE=<case>`` (tests ``builder_update`` and ``builder_update_seed43`` to
 ``_seed45`` run ``update``, ``wildcard_push``, ``insert_delete`` and

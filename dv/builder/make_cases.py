@@ -73,10 +73,16 @@ def wildcard_case(args, geometry):
     to the last tree, whose root leaf splits into a node with leaf children.
     The wildcard follows them and lands in every leaf of that tree, including
     the ones that hang from the root and so pass every level after the first
-    as no-ops. A later step deletes it again."""
+    as no-ops. A later step deletes it again. Two leaves' worth of service
+    rules are tried first. Small memories, with one tree and few stages,
+    have no room to spare beside them, so the wildcard splits both root
+    leaves or goes to the bank. One leaf's worth is tried after that."""
     layout = geometry.layout
     last = geometry.num_trees - 1
-    for count, more in ((60, 6), (30, 6), (16, 6), (8, 6), (0, 6), (0, 0)):
+    attempts = [(count, more, ports)
+                for ports in (2 * geometry.bucket_stages, geometry.bucket_stages)
+                for count, more in ((60, 6), (30, 6), (16, 6), (8, 6), (0, 6), (0, 0))]
+    for count, more, ports in attempts:
         for seed in range(args.seed, args.seed + 3):
             initial = rule_set(layout, "fw", count, seed)
             prio = initial.rules[len(initial.rules) // 2].prio if initial.rules else 10
@@ -85,7 +91,7 @@ def wildcard_case(args, geometry):
             rule = wildcard(layout, 9000, prio)
             extra = rule_set(layout, "acl", more, seed + 50).rules
             services = [("insert", service_rule(layout, 8000 + k, prio + k - 6, port))
-                        for k, port in enumerate(WELL_KNOWN[:2 * geometry.bucket_stages])]
+                        for k, port in enumerate(WELL_KNOWN[:ports])]
             steps = [services, [("insert", rule)],
                      [("insert", Rule(9001 + k, r.prio, r.fields, r.action))
                       for k, r in enumerate(extra)],
@@ -109,8 +115,9 @@ def wildcard_case(args, geometry):
             except UpdateError:
                 continue
             if outcomes[len(services)] == ("tree", last) and held:
-                print(f"wildcard_push: {count} rules, {written} descriptors, {checked} lookups "
-                      f"checked, wildcard in {len(held)} depth-one leaves of tree {last}")
+                print(f"wildcard_push: {count} rules and {ports} service rules, {written} "
+                      f"descriptors, {checked} lookups checked, wildcard in {len(held)} "
+                      f"depth-one leaves of tree {last}")
                 return
     raise CaseError("wildcard_push: no table puts the wildcard beside a depth-one leaf")
 
