@@ -389,9 +389,11 @@ Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``commit_both_live`` loads a flat forest in generation 1 and commits it,
-loads another in generation 0, then holds the consumer. It sends 40 keys,
-commits and sends 30 more, so that both generations are held in the
-pipeline and the result FIFO, and ``LIVE1`` must read 40 and ``LIVE0`` 30.
+loads another in generation 0, then holds the consumer. It reads the result
+FIFO depth from ``BUILD2`` and sends 5/16 of it in keys (40 of 128), commits
+and sends 15/64 of it more (30), so that both generations are held in the
+pipeline and the result FIFO together with no more keys than the FIFO takes.
+``LIVE1`` must then read the first number and ``LIVE0`` the second.
 Eight ``ACT_WR`` to actions that only generation 1 reaches are then rung.
 None of them may complete during the 3,000 cycles of the hold, and the
 ``LIVE`` counts must not move. After the consumer is released, every result

@@ -1186,8 +1186,6 @@ endtask
 // commit_both_live: a COMMIT while a stalled consumer holds keys of both
 // generations, and shared writes that must wait for the old one
 // ---------------------------------------------------------------------------
-localparam int LIVE_OLD_KEYS = 40;
-localparam int LIVE_NEW_KEYS = 30;
 localparam int LIVE_HOLD_CYCLES = 3000;
 
 task automatic live_expect(int live0, int live1, string what);
@@ -1211,9 +1209,22 @@ task automatic test_commit_both_live();
   tb_rule new_rules[$];
   bit [63:0] records[8];
   bit [511:0] data;
+  bit [31:0] build2;
+  int depth;
+  int old_keys;
+  int new_keys;
   int done;
 
   start_up();
+
+  // Both generations together hold about half of the result FIFO, whose
+  // depth the build reports (40 and 30 keys of 128 entries)
+  csr_read(CSR_BUILD2, build2);
+  depth = int'(build2[31:16]);
+  check(depth >= 16, $sformatf("commit_both_live: BUILD2 gives a FIFO depth of %0d", depth));
+  old_keys = depth * 5 / 16;
+  new_keys = depth * 15 / 64;
+
   flat_load(0, 1'b1, old_rules);
   submit_commit();
   ring_wait_idle();
@@ -1227,14 +1238,14 @@ task automatic test_commit_both_live();
   u_consumer.mode = u_consumer.READY_ALWAYS;
   u_consumer.hold = 1'b1;
   u_parser.mode = u_parser.MODE_CONTINUOUS;
-  live_push(old_rules, LIVE_OLD_KEYS);
-  live_expect(0, LIVE_OLD_KEYS, "with generation 1 held");
+  live_push(old_rules, old_keys);
+  live_expect(0, old_keys, "with generation 1 held");
   model.set_rules(new_rules);
   submit_commit();
   ring_wait_idle();
   host_gen_expect(1'b0, "commit_both_live: COMMIT with generation 1 held");
-  live_push(new_rules, LIVE_NEW_KEYS);
-  live_expect(LIVE_NEW_KEYS, LIVE_OLD_KEYS, "with both generations held");
+  live_push(new_rules, new_keys);
+  live_expect(new_keys, old_keys, "with both generations held");
 
   // Action records that only generation 1 reaches stay until it drains
   done = cpl_log.size();
@@ -1247,7 +1258,7 @@ task automatic test_commit_both_live();
   check(cpl_log.size() == done, $sformatf(
         "commit_both_live: %0d action writes completed with generation 1 keys held",
         cpl_log.size() - done));
-  live_expect(LIVE_NEW_KEYS, LIVE_OLD_KEYS, "after the writes waited");
+  live_expect(new_keys, old_keys, "after the writes waited");
 
   u_consumer.hold = 1'b0;
   ring_wait_idle();
