@@ -77,11 +77,13 @@ Overflow bank                          ``ovf_directed``, ``ovf_range``,         
                                                                                        return per operation, none without
                                                                                        one)
 Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See :doc:`test_plan_host`
-Registers and header                   ``regs_header``, ``csr_first_cycle``            Header values equal the RTL's, the
-                                                                                       four ECC event inputs in every
+Registers and header                   ``regs_header``, ``csr_first_cycle``,           Header values equal the RTL's, the
+                                       ``count_clear_traffic``                         four ECC event inputs in every
                                                                                        combination and on random cycles in
                                                                                        ``ECC_CORR_CNT`` and
-                                                                                       ``ECC_UNCORR_CNT``
+                                                                                       ``ECC_UNCORR_CNT``, lookup, hit and
+                                                                                       miss counts cleared through either
+                                                                                       half under traffic and backpressure
 Shared pieces                          ``common_ecc``, ``common_ram``,                 Every single-bit error, macro tiling,
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
 Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
@@ -127,6 +129,31 @@ corrected with a ``LOOKUP_CORR`` entry. A ``CTR_RD`` that then finds both
 copies uncorrectable must add zero, set ``ecc_uncorrectable`` and log
 ``READ_ECC``. ``ECC_CORR_CNT``, ``ECC_UNCORR_CNT`` and the counter table's
 ``ECC_CORR_T`` and ``ECC_UNCORR_T`` are checked after each step.
+
+``count_clear_traffic`` clears ``LOOKUP_CNT``, ``HIT_CNT`` and ``MISS_CNT``
+by register writes while 6,000 keys arrive in about 90% of the cycles, in
+runs of one to eight hits or misses, and the consumer stalls now and then
+for 20 to 200 cycles. Each round clears one count, in turn through ``_LO``
+and ``_HI`` with random data, and then reads ``_LO`` and ``_HI`` of all
+three. Four rounds stop the keys and let every result leave first, so their
+clear and reads act at one known point. Every count must be cleared at
+least three times through each half.
+
+The ports do not show in which cycle a result is counted or in which cycle
+a register write or read acts on a count. The test therefore bounds them.
+A result is counted no earlier than its key is accepted and no later than
+it is offered at the result port, and an access acts between its address
+handshake and its response, with two cycles of margin on each side. The
+test keeps, for each count, every clear point (the number of results
+before the clear) that these bounds allow and that explains every read
+since. A read must be explained by one such clear point and a read point
+in its own window, with the model's match bit of every result giving the
+hit and miss counts, and the clear points that do not explain it are
+dropped. An event in the cycle of the clear is one of the points allowed,
+but the test cannot tell it from its neighbours. No count reaches
+``2^32`` in simulation, so every ``_HI`` read must return zero, which also
+checks that a clear through ``_HI`` clears ``_LO``. The carry into ``_HI``
+is not reached by any test.
 
 The overflow tests read ``OVF_ENTRIES`` from ``BUILD1`` and adapt. With no
 bank every ``OVF_WR`` and overflow readback must halt the ring with
