@@ -528,7 +528,7 @@ task automatic test_host_errors();
   // Tree
   if (NUM_TREES < 8) begin
     items.push_back(host_error($sformatf(
-                    "NODE_WR tree=%0d level=0 index=0 cut=SA:5 child=E,E nbase=1:1 lbase=0x55 gen=1",
+                    "NODE_WR tree=%0d level=0 index=0 cut=DA:5 child=E,E nbase=1:1 lbase=0x55 gen=1",
                     NUM_TREES), STS_RANGE, NUM_TREES, 0, 0));
     items.push_back(host_error($sformatf("LEAF_WR tree=%0d index=0x10 bucket=5 mask=0x1",
                                          NUM_TREES), STS_RANGE, NUM_TREES, 2, 0, 0, 0, 'h10));
@@ -537,26 +537,26 @@ task automatic test_host_errors();
   end
 
   // Level
-  items.push_back(host_error($sformatf("NODE_WR tree=0 level=%0d index=0 cut=SA:5 child=E,E",
+  items.push_back(host_error($sformatf("NODE_WR tree=0 level=%0d index=0 cut=DA:5 child=E,E",
                                        NODE_STAGES), STS_RANGE, 0, 0, 0, 0, 0, 0));
-  items.push_back(host_error("NODE_WR tree=0 level=31 index=0 cut=SA:5 child=E,E", STS_RANGE, 0, 0,
+  items.push_back(host_error("NODE_WR tree=0 level=31 index=0 cut=DA:5 child=E,E", STS_RANGE, 0, 0,
                              0, 0, 0, 0));
   if (NODE_STAGES <= 16)
-    items.push_back(host_error("NODE_WR tree=0 level=16 index=0 cut=SA:5 child=E,E nbase=2:0 gen=1",
+    items.push_back(host_error("NODE_WR tree=0 level=16 index=0 cut=DA:5 child=E,E nbase=2:0 gen=1",
                                STS_RANGE, 0, 1, 0, 1, 0, 0));
 
   // Index at the depth of each level
   for (int level = 0; level < NODE_STAGES; level++) begin
     int probe_level;
     probe_level = (level == 0 || level + 1 >= NODE_STAGES) ? level : level + 1;
-    items.push_back(host_error($sformatf("NODE_WR tree=0 level=%0d index=%0d cut=SA:5 child=E,E",
+    items.push_back(host_error($sformatf("NODE_WR tree=0 level=%0d index=%0d cut=DA:5 child=E,E",
                                          level, spec_level_depth(NODE_STAGES, level)), STS_RANGE,
                                0, 0, 0, 0, probe_level, 0));
   end
   items.push_back(host_error($sformatf("NODE_WR tree=0 level=2 index=%0d nbase=1:3 lbase=0x77 gen=1",
                                        spec_level_depth(NODE_STAGES, 2)), STS_RANGE, 0, 1, 0, 1, 3,
                              0));
-  items.push_back(host_error("NODE_WR tree=0 level=0 index=0xffff cut=SA:5 child=E,E", STS_RANGE, 0,
+  items.push_back(host_error("NODE_WR tree=0 level=0 index=0xffff cut=DA:5 child=E,E", STS_RANGE, 0,
                              0, 0, 0, 0, 3));
 
   // Leaf, stage, bucket and action. bucket_wrap is the first bucket whose
@@ -598,7 +598,7 @@ task automatic test_host_errors();
   // Per-generation writes tagged with C (0 here)
   items.push_back(host_error("NODE_WR tree=0 level=0 index=0 nbase=2:0 lbase=0x30 gen=0",
                              STS_LIVE_GEN, 0, 1, 0, 0, 0, 0));
-  items.push_back(host_error("NODE_WR tree=0 level=0 index=0 cut=SA:5 child=E,E nbase=2:0 gen=0",
+  items.push_back(host_error("NODE_WR tree=0 level=0 index=0 cut=DA:5 child=E,E nbase=2:0 gen=0",
                              STS_LIVE_GEN, 0, 0, 0, 0, 0, 0));
   items.push_back(host_error("RULE_WR tree=0 bucket=0 vis=0 gen=0", STS_LIVE_GEN, 0, 5, 0, 0, 0, 0));
   items.push_back(host_error("RULE_WR tree=0 stage=0 bucket=0 id=99 prio=0 act=7 vis=0 gen=0",
@@ -721,9 +721,17 @@ task automatic test_host_cpl_error();
   tb_rule rules[$];
   tb_desc descs[$];
   bit gen_now;
+  bit [511:0] leaf_word;
 
   start_up();
   host_twelve_both(rules, descs);
+
+  // Leaf 0x10 as the loaded case wrote it, which the readbacks return
+  leaf_word = '1;
+  foreach (descs[i])
+  if (descs[i].opcode == OPC_LEAF_WR && descs[i].index == 'h10)
+    leaf_word = host_expected(descs[i], TBL_LEAF);
+  check(leaf_word != '1, "host_cpl_error: the case writes no leaf 0x10");
   csr_write(CSR_INT_STATUS, 32'h3f);
   csr_write(CSR_INT_ENABLE, 32'h1);
   u_mem.write_latency = 40;
@@ -788,8 +796,8 @@ task automatic test_host_cpl_error();
     host_gen_expect(gen_now, {what, ": a COMMIT ran twice or not at all"});
     if (readback) begin
       block = u_mem.read_block(host_rdbk_addr, 64);
-      check(block[511:0] == 512'h003f_0000, $sformatf("%s: readback block %h after resume", what,
-                                                      block[511:0]));
+      check(block[511:0] == leaf_word, $sformatf(
+            "%s: readback block %h after resume, expected %h", what, block[511:0], leaf_word));
     end
   end
   push_random_keys(rules, 2000);
