@@ -82,8 +82,10 @@ corrected visible entry makes every lookup a corrected one.
 
 Every lookup counts on one counter index: the winning rule's action index,
 ``DEFAULT_ACTION`` on a miss, ``FAIL_COUNTER`` on an error of the search or
-the action read. ``start_up`` programs ``FAIL_COUNTER`` to 0x1ffe so that
-error results never share a counter with an action. ``model.lookup_info``
+the action read. ``start_up`` programs ``FAIL_COUNTER`` to the second-last
+counter pair of the build (0x1ffe, or 0x7fe with the 2,048 actions of the
+layout's reduced build) so that error results never share a counter with an
+action. ``model.lookup_info``
 returns the counter index with the expected word, and the hooks for broken
 words are ``model.pending_errors`` (search errors in a key region),
 ``model.write_action`` (uncorrectable action), ``model.write_ovf`` (entry

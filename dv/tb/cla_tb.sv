@@ -594,7 +594,7 @@ module cla_tb
     wait_clear_done();
     ring_init();
     set_fail_action(64'hfa11_c105_ed00_0bad);
-    set_fail_counter(13'h1ffe);
+    set_fail_counter(ACTION_COUNT - 2);
   endtask
 
   // ---------------------------------------------------------------------------
