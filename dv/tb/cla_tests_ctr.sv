@@ -126,11 +126,14 @@ endtask
 // ---------------------------------------------------------------------------
 // ctr_read_clear_traffic: read-and-clear of hot counters under full-rate keys
 // ---------------------------------------------------------------------------
+// Module-level, because a flag local to the task would reach the forked
+// feeder only as a copy in Verilator and never stop it
+bit clear_feeding;
+
 task automatic test_ctr_read_clear_traffic();
   int share;
   longint idle_max;
   longint cycles;
-  bit feeding;
 
   if (!$value$plusargs("UPD_SHARE=%d", share)) share = 32;
   start_up();
@@ -146,9 +149,9 @@ task automatic test_ctr_read_clear_traffic();
   end
   $display("MEASURE ctr_read_idle %0d", idle_max);
 
-  feeding = 1'b1;
+  clear_feeding = 1'b1;
   fork
-    while (feeding) begin
+    while (clear_feeding) begin
       if (u_parser.pending() < 2000)
         for (int i = 0; i < 1000; i++) begin
           int pick;
@@ -182,7 +185,7 @@ task automatic test_ctr_read_clear_traffic();
           phase == 0 ? "keys in 119 of 120 cycles" : "keys on every cycle", worst,
           idle_max + share + LATENCY, idle_max, share, LATENCY));
   end
-  feeding = 1'b0;
+  clear_feeding = 1'b0;
   u_parser.flush();
   u_parser.mode = u_parser.MODE_CONTINUOUS;
 endtask

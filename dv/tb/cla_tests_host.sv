@@ -1002,13 +1002,17 @@ endtask
 // ---------------------------------------------------------------------------
 // host_write_rate: table writes under keys in 119 of every 120 cycles
 // ---------------------------------------------------------------------------
+// The key feeder's flag lives in the module. Verilator gives a forked process
+// a copy of the task's automatic variables, so a local flag cleared by the
+// task never stops the feeder there.
+bit rate_feeding;
+
 task automatic test_host_write_rate();
   tb_rule rules[$];
   tb_desc descs[$];
   int share;
   int blocks;
   int ctr_reads;
-  bit feeding;
   longint stream_start;
   longint keys_start;
   longint stalls_start;
@@ -1027,9 +1031,9 @@ task automatic test_host_write_rate();
   repeat (2000) @(posedge clk);
 
   // Keys keep coming while the stream runs
-  feeding = 1'b1;
+  rate_feeding = 1'b1;
   fork
-    while (feeding) begin
+    while (rate_feeding) begin
       if (u_parser.pending() < 2000) push_random_keys(rules, 1000);
       repeat (200) @(posedge clk);
     end
@@ -1066,7 +1070,7 @@ task automatic test_host_write_rate();
   end
   ring_wait_idle();
   host_gap_on = 1'b0;
-  feeding = 1'b0;
+  rate_feeding = 1'b0;
   $display("host_write_rate: %0d writes in %0d cycles, %0d keys sent, %0d input stalls",
            host_gap_count, tb_env::cycle - stream_start, u_parser.sent - keys_start,
            u_parser.stall_cycles - stalls_start);

@@ -4,11 +4,13 @@
 
 int ovf_count;
 
-// Rules written into the pool entries of ovf_epochs. They live here rather
-// than in the task because the key feeder, a forked process, reads them,
-// and the C++ that the coverage build makes cannot write an associative
-// array captured by a fork.
+// Rules written into the pool entries of ovf_epochs, and the flag that stops
+// its key feeder. They live here rather than in the task because the feeder,
+// a forked process, reads them. The C++ that the coverage build makes cannot
+// write an associative array captured by a fork, and Verilator hands the fork
+// a copy of a local flag, which the task's later clear never reaches.
 tb_rule ovf_pool_rules[int];
+bit ovf_feeding;
 
 task automatic ovf_read_count();
   bit [31:0] build1;
@@ -222,7 +224,6 @@ task automatic test_ovf_epochs();
   int pool[$];
   bit gen_now;
   int next_id;
-  bit feeding;
   int rounds;
 
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
@@ -241,9 +242,9 @@ task automatic test_ovf_epochs();
   u_parser.valid_pct = 80;
   u_consumer.mode = u_consumer.READY_RANDOM;
   u_consumer.ready_pct = 85;
-  feeding = 1'b1;
+  ovf_feeding = 1'b1;
   fork
-    while (feeding) begin
+    while (ovf_feeding) begin
       if (u_parser.pending() < 1500) begin
         tb_rule aim[$];
         aim = rules;
@@ -290,7 +291,7 @@ task automatic test_ovf_epochs();
     gen_now = gen_next;
   end
   wait_cycles(1000);
-  feeding = 1'b0;
+  ovf_feeding = 1'b0;
   wait_drain();
   if (ovf_count > 0) check(sb.from_ovf > 0, "no result came from the bank");
   $display("ovf_epochs: %0d rounds, %0d results, %0d from the bank", rounds, sb.results,
