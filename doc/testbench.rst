@@ -6,7 +6,7 @@ parser, the downstream consumer and the host, and checks every result against
 a transaction-level reference model written from :doc:`interface`. It runs in
 the simulator and in Verilator from the same sources, so it keeps to plain
 modules, tasks, classes and queues. Two limits of Verilator shape the code
-here, and two more are described in `Running in Verilator`_.
+here, and the others are described in `Running in Verilator`_.
 Where it does not inline a task that waits, it refuses the task's ``ref``
 arguments (``IMPURE``), so such a task passes its queues back as ``output``
 (``host_twelve_both``). An associative array that a forked process reads lives in the
@@ -335,7 +335,7 @@ Running in Verilator
 --------------------
 
 ``make test SIM=verilator`` runs the list in Verilator, with every register
-and memory starting from random values drawn from the run's seed. Three
+and memory starting from random values drawn from the run's seed. Four
 differences from the simulator matter to the testbench.
 
 The same seed gives other random numbers, so a test whose cover check
@@ -355,6 +355,22 @@ master (``cla_tb_csr.sv``) therefore assigns each pin at most once per step.
 A transfer that ends normally has already dropped its valid at the
 handshake, and one cut short by reset or a timeout drops its pins and holds
 the port for one more clock before the next caller may start.
+
+In Verilator a process started by ``fork ... join_none`` gets a copy of the
+automatic variables of the task that forks, taken at the fork, where the
+simulator shares them with the task. A key feeder that loops while a flag of
+its task is set therefore never stops in Verilator when the task clears the
+flag. ``host_write_rate_seed31`` failed this way on the ``NUM_TREES=1
+OVF_ENTRIES=32`` build. The queue was flushed and drained, but the feeder
+pushed 1000 more keys during the fixed wait that ends ``wait_drain``, so keys
+were still flowing when the end of the test read every counter. A read is
+checked only once the results of all keys accepted before its completion are
+in, and the reads of three of the four counters were still waiting when the
+check ran. Every flag that a forked process reads (the feeders of
+``host_write_rate``, ``ctr_read_clear_traffic``, ``ovf_epochs``, the scrub
+tests and ``scrub_host_race``) is therefore declared in the module. Values
+that a fork only reads, and that the task does not change after the fork, may
+stay local.
 
 Verilator also inlines every task into its caller, so a process that
 dispatches several tests becomes one C++ function holding all of their code.
