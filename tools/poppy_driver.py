@@ -110,6 +110,11 @@ def main():
     lanes = work / "lanes.txt"
     lanes.write_text("".join(" ".join(row_words(t)) + "\n" for t in tests), encoding="utf-8")
 
+    # The batch takes one wall limit for every row, so it gets the longest
+    # limit of the manifest. Rows cannot be ended one by one, because the
+    # batch starts a row again when its process is killed.
+    batch_timeout = max(test.get("timeout", args.timeout) for test in tests)
+
     # One thread a run, because the batch already runs a row on every core.
     # Extra threads per run nearly doubled the wall time of the top-level tests.
     # A run ends at its 100th error: one error already fails it, and a mutant
@@ -118,7 +123,7 @@ def main():
     command = [args.poppy, "batch", "--plain", "--threads", "1", "--build-threads", "1",
                "--stop-after-errors", "100",
                "--lanes", str(lanes), "--out", str(batch),
-               "-j", str(args.jobs), "--timeout", str(args.timeout),
+               "-j", str(args.jobs), "--timeout", str(batch_timeout),
                "--compile-timeout", str(args.build_timeout)]
     print(" ".join(command), flush=True)
     code = subprocess.call(command)
@@ -144,7 +149,7 @@ def main():
                 first_error = first_error or error
         header = f"$ {args.poppy} sim --threads 1 {' '.join(row_words(test))}\n"
         Path(test["log"]).write_text(header + text, encoding="utf-8")
-        result = verdict(records.get(index), text, args.timeout, first_error)
+        result = verdict(records.get(index), text, batch_timeout, first_error)
         Path(test["result"]).write_text(result + "\n", encoding="utf-8")
         seconds = row_seconds(row)
         if seconds is not None and "seconds" in test:
