@@ -265,17 +265,24 @@ def main():
         else:
             manifest.insert(0, entry(f"base_{name}", tests[name], args.rtl))
 
-    # Proofs share the machine with the batch, so they take half the jobs
+    # Proofs share the machine with the batch, so they take half the jobs and
+    # the batch the rest. On a single job they run first.
     proofs = {}
-    prover_pool = ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    provers = max(1, args.jobs // 2)
+    prover_pool = ThreadPoolExecutor(max_workers=provers)
     for row, mutant_list in to_prove:
         proofs[row["id"]] = prover_pool.submit(prove_equivalent, row, out, args.rtl, mutant_list,
                                                args.prover, args.proof_timeout)
+    batch_jobs = args.jobs
+    if to_prove and args.jobs < 2:
+        prover_pool.shutdown(wait=True)
+    elif to_prove:
+        batch_jobs = args.jobs - provers
     if manifest:
         manifest_path = out / "manifest.json"
         manifest_path.write_text(json.dumps(manifest, indent=1) + "\n", encoding="utf-8")
         command = shlex.split(args.driver) + [str(manifest_path), str(out / "work"),
-                                              "--jobs", str(args.jobs),
+                                              "--jobs", str(batch_jobs),
                                               "--timeout", str(args.timeout),
                                               "--build-timeout", str(args.timeout)]
         with open(out / "driver.log", "w", encoding="utf-8") as log:
