@@ -4,6 +4,7 @@
 import argparse
 import fnmatch
 import json
+import math
 import os
 import re
 import shlex
@@ -16,6 +17,9 @@ from pathlib import Path
 NAME_RE = re.compile(r"^[A-Za-z0-9_.-]+$")
 UNIT_RE = re.compile(r"^unit:([A-Za-z0-9_]+)$")
 MEASURE_RE = re.compile(r"^\s*MEASURE\s+(\S+)\s+(\S+)\s*$")
+MAX_CYCLES_RE = re.compile(r"^\+MAX_CYCLES=(\d+)$")
+# Default of the top testbench's cycle watchdog, where it reads +MAX_CYCLES
+WATCHDOG_RE = re.compile(r'"MAX_CYCLES=%d",\s*(\w+)\)\)\s*\1\s*=\s*(\d+)\s*;')
 PARAM_DECL_RE = r"\bparameter\s+(?:int\s+unsigned\s+|int\s+|integer\s+)?{}\b"
 
 
@@ -107,6 +111,8 @@ def run_driver(args, sim_tests, results):
             continue
         params = args.param if test["kind"] == "top" else unit_params(test, args.param)
         build_args = args.build_plusargs.get(test["name"], [])
+        plusargs = [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + build_args \
+            + test["args"] + (args.top_plusarg if test["kind"] == "top" else [])
         manifest.append({
             "name": test["name"],
             "top": test["top"],
@@ -115,8 +121,8 @@ def run_driver(args, sim_tests, results):
             "seed": test["seed"],
             # A plusarg of this build goes ahead of the list's, because the
             # first match wins
-            "plusargs": [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + build_args
-            + test["args"] + (args.top_plusarg if test["kind"] == "top" else []),
+            "plusargs": plusargs,
+            "timeout": wall_limit(args, test, plusargs),
             "log": str(out / "logs" / f"{test['name']}.log"),
             "result": str(out / "logs" / f"{test['name']}.result"),
             "seconds": str(out / "logs" / f"{test['name']}.seconds"),
@@ -133,7 +139,7 @@ def run_driver(args, sim_tests, results):
     command = shlex.split(args.driver) + [
         str(manifest_path), str(out / "work"),
         "--jobs", str(args.jobs),
-        "--timeout", str(args.timeout),
+        "--timeout", str(max(entry["timeout"] for entry in manifest)),
         "--build-timeout", str(args.build_timeout),
     ]
     with open(out / "driver.log", "w", encoding="utf-8") as log:
@@ -151,6 +157,45 @@ def run_driver(args, sim_tests, results):
             results[entry["name"]] = ("fail", "simulator driver could not start")
         else:
             results[entry["name"]] = ("fail", f"no result (driver exit {code}, see {out}/driver.log)")
+
+
+def watchdog_default(tb_source):
+    """Cycle budget of a top-level test that gives no +MAX_CYCLES, or None."""
+    try:
+        match = WATCHDOG_RE.search(Path(tb_source).read_text(encoding="utf-8"))
+    except OSError:
+        return None
+    return int(match.group(2)) if match else None
+
+
+def wall_limit(args, test, plusargs):
+    """Seconds a simulator test may take before it counts as hung.
+
+    The cycle watchdog of the top testbench is the check. The wall limit only
+    ends a hung run, so it is the cycle budget at the slowest speed measured,
+    times a wide margin. Tests without a cycle watchdog keep --timeout."""
+    if test["kind"] != "top" or not args.cycle_rate:
+        return args.timeout
+    cycles = next((int(m.group(1)) for m in map(MAX_CYCLES_RE.match, plusargs) if m), None)
+    if cycles is None:
+        cycles = args.watchdog
+    if cycles is None:
+        return args.timeout
+    return max(args.timeout, math.ceil(args.timeout_margin * cycles / args.cycle_rate))
+
+
+def split_parts(tests, durations, count):
+    """Deal the tests into count parts of about equal time, longest first,
+    each to the part with the least time so far. A test with no recorded
+    time counts as the longest recorded one."""
+    longest = max(durations.values(), default=1)
+    loads = [0] * count
+    parts = [[] for _ in range(count)]
+    for test in sorted(tests, key=lambda t: (-durations.get(t["name"], longest), t["name"])):
+        index = loads.index(min(loads))
+        loads[index] += durations.get(test["name"], longest)
+        parts[index].append(test["name"])
+    return [set(part) for part in parts]
 
 
 def unit_params(test, params):
@@ -230,6 +275,14 @@ def run_python(args, test):
     log_path = out / f"{test['name']}.log"
     env = dict(os.environ, SEED=str(test["seed"]), TEST=test["name"])
     command = [args.python] + test["args"]
+    start = time.monotonic()
+    verdict = python_verdict(args, command, env, log_path)
+    (out / f"{test['name']}.seconds").write_text(f"{time.monotonic() - start:.0f}\n",
+                                                 encoding="utf-8")
+    return verdict
+
+
+def python_verdict(args, command, env, log_path):
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
@@ -299,8 +352,18 @@ def main():
     parser.add_argument("--default-param", action="append", default=[])
     parser.add_argument("--durations",
                         help="test times of an earlier run, to start the longest first")
+    parser.add_argument("--cycle-rate", type=float, default=0,
+                        help="slowest simulator speed in cycles per second; with it a "
+                        "top-level test's wall limit follows its cycle budget")
+    parser.add_argument("--timeout-margin", type=float, default=4,
+                        help="wall limit over the cycle budget's time at --cycle-rate")
+    parser.add_argument("--watchdog-source", default="dv/tb/cla_tb.sv",
+                        help="top testbench that holds the default cycle watchdog")
+    parser.add_argument("--part", default="",
+                        help="k/n: run only the k-th of n parts of equal recorded time")
     args = parser.parse_args()
     args.build_plusargs, plusarg_errors = parse_build_plusargs(args.build_plusarg)
+    args.watchdog = watchdog_default(args.watchdog_source) if args.cycle_rate else None
 
     out = Path(args.out)
     (out / "logs").mkdir(parents=True, exist_ok=True)
@@ -330,11 +393,22 @@ def main():
                for name in args.build_plusargs if name not in listed]
     known, known_errors = parse_known(args.known, args.build, args.sim)
     errors += known_errors
-    print(f"Running {len(tests)} tests on {args.build} with {args.sim}", flush=True)
+    if args.cycle_rate and args.watchdog is None:
+        errors.append((args.watchdog_source, "no default of the cycle watchdog found"))
+    durations = read_durations(args.durations)
+    part = re.match(r"^(\d+)/(\d+)$", args.part)
+    if args.part and not (part and 1 <= int(part.group(1)) <= int(part.group(2))):
+        errors.append(("--part", f"expected k/n with 1 <= k <= n, got {args.part!r}"))
+    elif part:
+        number, count = int(part.group(1)), int(part.group(2))
+        kept = split_parts(tests, durations, count)[number - 1]
+        print(f"{len(tests) - len(kept)} tests left to the other parts of {count}")
+        tests = [t for t in tests if t["name"] in kept]
+    part_note = f", part {args.part}" if part else ""
+    print(f"Running {len(tests)} tests on {args.build} with {args.sim}{part_note}", flush=True)
     start = time.monotonic()
 
     results = {}
-    durations = read_durations(args.durations)
     run_driver(args, longest_first([t for t in tests if t["kind"] != "py"], durations), results)
     python_tests = [t for t in tests if t["kind"] == "py"]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
