@@ -261,6 +261,9 @@ Test                        What it checks
 ``ecc_scrub_pass``          A whole pass with keys in 119 of 120 cycles, with
                             both copies of counter 0x600 corrected on the way
                             (below).
+``ecc_scrub_part``          The first part of that pass, on the same table and
+                            keys: both copies of counter 0x600 corrected, each
+                            within its bound, and no other log entry (below).
 ``key_profile_edges``       All eight profiles reprogrammed, profile 0
                             included, and keys choosing one at random: the key
                             packed against bit 511, one-bit fields, fields one
@@ -301,6 +304,18 @@ cannot be shorter than about two million cycles on any build, because the
 million (``+MAX_CYCLES``). The default build took 1,966,077 cycles for the
 same pass. Without keys, ``ecc_scrub_words`` took 296,956 cycles for the
 168,616 words of the default build.
+
+``ecc_scrub_part`` runs the start of the same pass and stops the scrubber
+once both copies of counter 0x600 are reported. The counter walk takes copy
+A of all 8,192 pairs before copy B, so copy A of pair 0x600 is scrubbed
+after 1,537 counter words and copy B after 9,729. Each copy has the bound of
+the whole pass cut to its own words: 120 cycles for each counter word up to
+it plus four, eight cycles for each of those words, plus 20,000. That is
+217,216 cycles for copy A and 1,265,792 for copy B. On the default build
+copy A was reported after 184,630 cycles and copy B after 1,167,475, with
+1,537 key slots taken by the parity hold, so the test covers about 60% of
+the pass within the default cycle watchdog. It runs in ``.ci/run``, and
+``ecc_scrub_pass`` in ``make release``.
 
 Scrub and host write race
 ~~~~~~~~~~~~~~~~~~~~~~~~~

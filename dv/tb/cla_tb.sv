@@ -870,6 +870,7 @@ module cla_tb
   `include "cla_tests_ctr.sv"
   `include "cla_tests_ovf.sv"
   `include "cla_tests_ecc.sv"
+  `include "cla_tests_scrub.sv"
   `include "cla_tests_param.sv"
   `include "cla_tests_full.sv"
 
@@ -906,7 +907,7 @@ module cla_tb
     repeat (2) @(posedge clk);
     selected = base_name(test_name);
     if (!top_test_known(selected) && !host_test_known(selected) && !ctr_test_known(selected) &&
-        !ovf_test_known(selected) && !param_test_known(selected) &&
+        !ovf_test_known(selected) && !param_test_known(selected) && !scrub_test_known(selected) &&
         !ecc_test_known(selected) && !full_test_known(selected)) begin
       $display("TEST %s FAILED unknown test name", test_name);
       $fatal(1, "unknown test");
