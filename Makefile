@@ -62,8 +62,20 @@ TESTS          ?=
 SKIP           ?=
 SKIP_REPEATS   ?=
 BUILD_PLUSARGS ?=
-# Test times of one run, used only to start the longest tests first
+# Test times of one run, used to start the longest tests first and to deal
+# the list into parts of equal time (TEST_PART=k/n runs the k-th of n parts,
+# each in a folder of its own)
 DURATIONS      := dv/tests/durations.txt
+TEST_PART      ?=
+# Wall limits only end a hung run, and the cycle watchdog stays the check. A
+# top-level test may run TIMEOUT_MARGIN times its cycle budget at
+# SIM_CYCLE_RATE cycles per second, and every other test TEST_TIMEOUT
+# seconds, which is also the least limit of a top-level test. The rate is
+# the slowest we measured: ecc_scrub_words on the largest corner build ran
+# 60,000 cycles, start-up included, in 194 s of processor time on a loaded
+# machine.
+SIM_CYCLE_RATE ?= 300
+TIMEOUT_MARGIN ?= 4
 TEST_TIMEOUT   ?= 900
 BUILD_TIMEOUT  ?= 1800
 MODEL_TIMEOUT  ?= 300
@@ -97,7 +109,7 @@ include tools/synth.mk
 include tools/pnr.mk
 
 LINT_DIR := build/lint/$(BUILD_NAME)
-TEST_DIR := build/test/$(BUILD_NAME)/$(SIM)
+TEST_DIR := build/test/$(BUILD_NAME)/$(SIM)$(if $(TEST_PART),-part$(subst /,-of-,$(TEST_PART)))
 CASE_DIR := build/cases/$(BUILD_NAME)
 ELAB_DIR := build/elab/$(BUILD_NAME)
 
@@ -156,8 +168,15 @@ $(VENV)/.done: Makefile
 
 venv: $(VENV)/.done
 
-# Tables that the table builder makes for the top-level tests of this build
-cases: venv
+# Tables that the table builder makes for the top-level tests of this build.
+# They are made again only when the builder or the Makefile changes, because
+# tests of several make runs at once may read them. A failed build leaves
+# FAILED in the folder, which fails make test.
+CASE_STAMP := $(CASE_DIR)/.done
+
+cases: $(CASE_STAMP)
+
+$(CASE_STAMP): $(VENV)/.done $(wildcard dv/builder/*.py) Makefile
 	@rm -rf $(CASE_DIR) && mkdir -p $(CASE_DIR)
 	@if $(BUILD_DEFINES) $(PYTHON) dv/builder/make_cases.py --profile $(PROFILE) --trees $(NUM_TREES) \
 	    --node-stages $(NODE_STAGES) --bucket-stages $(BUCKET_STAGES) --ovf-entries $(OVF_ENTRIES) --seed 1 \
@@ -168,6 +187,7 @@ cases: venv
 	  tail -5 $(CASE_DIR)/make_cases.log | sed 's/^/  /'; \
 	  touch $(CASE_DIR)/FAILED; \
 	fi
+	@touch $@
 
 ifneq ($(DEFINES_F),)
 $(DEFINES_F):
@@ -182,7 +202,8 @@ test: venv cases $(DEFINES_F)
 	  $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
 	  --top-plusarg +CASE_DIR=$(CASE_DIR) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
-	  --durations $(DURATIONS) \
+	  --cycle-rate $(SIM_CYCLE_RATE) --timeout-margin $(TIMEOUT_MARGIN) \
+	  --durations $(DURATIONS) $(if $(TEST_PART),--part $(TEST_PART)) \
 	  $(if $(TESTS),--only "$(TESTS)") $(if $(SKIP),--skip "$(SKIP)") \
 	  $(if $(BUILD_PLUSARGS),--build-plusarg "$(BUILD_PLUSARGS)") \
 	  $(if $(SKIP_REPEATS),--default-build $(DEFAULT_BUILD_NAME) \
@@ -344,7 +365,9 @@ MUTANT_PER_UNIT ?=
 .PHONY: formal formal-top mutants release
 
 # Checks that left .ci/run for its time limit, run before each release: the
-# whole mutant table and the longer lists of the other builds
+# whole mutant table, the whole scrub pass under keys on the default build
+# and the longer lists of the other builds
+RELEASE_DEFAULT := ecc_scrub_pass
 RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
 	ovf_directed ovf_range ovf_epochs
 RELEASE_SHIPPED := $(RELEASE_SHORT) host_write_rate_seed30 host_write_rate_seed31 \
@@ -371,13 +394,14 @@ mutants: venv cases
 release: venv
 	@status=0; \
 	$(MAKE) --no-print-directory mutants MUTANT_TIMEOUT=900 || status=1; \
+	$(MAKE) --no-print-directory test TESTS="$(RELEASE_DEFAULT)" || status=1; \
 	$(MAKE) --no-print-directory test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 \
 	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 || status=1; \
 	$(MAKE) --no-print-directory test PROFILE=ipv6 NUM_TREES=8 NODE_STAGES=20 BUCKET_STAGES=16 \
-	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 \
-	  TEST_TIMEOUT=1800 || status=1; \
+	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 || status=1; \
 	$(MAKE) --no-print-directory test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2 \
-	  OVF_ENTRIES=0 TESTS="$(RELEASE_SHORT) unit:*" SKIP=ovf_directed SKIP_REPEATS=1 || status=1; \
+	  OVF_ENTRIES=0 TESTS="$(RELEASE_SHORT) commit_both_live unit:*" SKIP=ovf_directed \
+	  SKIP_REPEATS=1 || status=1; \
 	$(MAKE) --no-print-directory test NUM_TREES=8 OVF_ENTRIES=512 \
 	  TESTS="$(RELEASE_SHORT) unit:*" SKIP_REPEATS=1 || status=1; \
 	exit $$status
