@@ -173,11 +173,12 @@ figures with the tests that were run.
 Results
 -------
 
-CI runs the whole list on the default build and shorter lists on the other
-shipped builds and the corner builds, as set out in the "Builds in CI"
-section of :doc:`testbench`. Every test that CI runs passes except those
-listed in ``dv/tests/known_failures.txt``, which lists none on the shipped
-builds.
+CI runs the whole list but ``ecc_scrub_pass`` on the default build (it
+covers the first 60% of that pass with ``ecc_scrub_part``) and shorter lists
+on the other shipped builds and the corner builds, as set out in the "Builds
+in CI" section of :doc:`testbench`. Every test that CI runs passes except
+those listed in ``dv/tests/known_failures.txt``, which lists none on the
+shipped builds.
 
 Not covered yet
 ---------------
@@ -311,11 +312,12 @@ A of all 8,192 pairs before copy B, so copy A of pair 0x600 is scrubbed
 after 1,537 counter words and copy B after 9,729. Each copy has the bound of
 the whole pass cut to its own words: 120 cycles for each counter word up to
 it plus four, eight cycles for each of those words, plus 20,000. That is
-217,216 cycles for copy A and 1,265,792 for copy B. On the default build
-copy A was reported after 184,630 cycles and copy B after 1,167,475, with
-1,537 key slots taken by the parity hold, so the test covers about 60% of
-the pass within the default cycle watchdog. It runs in ``.ci/run``, and
-``ecc_scrub_pass`` in ``make release``.
+217,216 cycles for copy A and 1,265,792 for copy B. In ``make test
+TESTS=ecc_scrub_part`` on the default build, copy A was reported after
+184,630 cycles and copy B after 1,167,475, with 1,537 key slots taken by the
+parity hold, so the test covers about 60% of the pass within the default
+cycle watchdog. It runs in ``.ci/run``, and ``ecc_scrub_pass`` in ``make
+release``.
 
 Scrub and host write race
 ~~~~~~~~~~~~~~~~~~~~~~~~~

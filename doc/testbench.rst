@@ -47,6 +47,7 @@ File                       Contents
 ``cla_tests_ctr.sv``       Counter tests
 ``cla_tests_ovf.sv``       Overflow bank tests
 ``cla_tests_ecc.sv``       ECC and scrubber tests
+``cla_tests_scrub.sv``     Scrubber tests that stop before the pass ends
 ``cla_tests_param.sv``     Key-profile tests, and the cases of small builds
 ``cla_tb_cover.sv``        Cover points, bound into the design and ``cla_tb``
 =========================  ==================================================
@@ -629,8 +630,9 @@ Builds in CI
 ------------
 
 ``.ci/run`` must end within CI's limit of 120 minutes on a machine of two
-cores, and we aim at 75 so that later checks fit. It runs the whole list on
-the default build and a reduced list on four others. Each reduced list holds
+cores, and we aim at 90 minutes with room for a slower machine, which means
+about 7,500 s of processor time in all. It runs the whole list on the
+default build and a reduced list on four others. Each reduced list holds
 the tests whose outcome depends on what that build changes, and the unit
 tests whose testbench takes its parameters or its key layout. The ``ipv6``
 build of eight trees at the default depths is linted and read by synthesis
@@ -640,13 +642,13 @@ and tree count at the largest depths.
 =====================================  ==========================================
 Build                                  List in CI
 =====================================  ==========================================
-ipv4, 4 trees, 12 levels, 8 stages     Whole list
+ipv4, 4 trees, 12 levels, 8 stages     Whole list but ``ecc_scrub_pass``
 ipv4, 1 tree, 20 levels, 16 stages     Short list, the depth list below and
                                        unit tests but four tree tests
 ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
                                        lint only)
-min, 1 tree, 4 levels, 2 stages,       Short list and unit tests
-no overflow bank
+min, 1 tree, 4 levels, 2 stages,       Short list, ``commit_both_live`` and unit
+no overflow bank                       tests
 ipv4, 8 trees, 512 overflow entries    Short list but ``latency``,
                                        ``ovf_directed`` and unit tests but four
                                        tree tests
@@ -664,23 +666,128 @@ depth (``builder_update``), the write rate with and without counter reads
 (``ctr_read_clear_traffic``, ``finding7_fifo``). The largest corner build
 adds the tests that depend on the ``ipv6`` layout and on eight trees: the
 write rate with counter reads (``host_write_rate_seed30``) and the range
-fields of the overflow bank (``ovf_range``). Four tree unit tests
-(``tree_random``, ``tree_ecc``, ``tree_access_under_traffic`` and
+fields of the overflow bank (``ovf_range``). The smallest build adds
+``commit_both_live``, whose result FIFO depth follows the build. Four tree
+unit tests (``tree_random``, ``tree_ecc``, ``tree_access_under_traffic`` and
 ``tree_scrub``) run on the default build only, and ``tree_malformed`` runs
-on every build, because it walks the last level of each. The other builds run ``throughput_200k`` with 20,000 keys
-(``+KEYS=20000``) where the default build runs 200,000, because the pipeline
-reaches its steady state within a few hundred keys.
+on every build, because it walks the last level of each. The other builds
+run ``throughput_200k`` with 20,000 keys (``+KEYS=20000``) where the default
+build runs 200,000, because the pipeline reaches its steady state within a
+few hundred keys.
 
 The rest of the list runs on the default build only: the scrub passes take
 about two million cycles on every build, the ring protocol sits in the
 command engine alone, the key profiles in ``cla_key`` alone, and the other
-tests check behaviour that the build parameters do not change. The longer
-lists that these builds ran in CI before (the short list with
-``builder_update``, ``host_write_rate`` and the ``ovf_`` tests, and on the
-20-level and largest builds the counter, credit and ECC tests, the larger
-builder tables, ``random_lookup`` on the largest build and the four tree unit
-tests as well) now run in ``make release``, with the whole mutant table. CI runs the first two
-rows of each unit of the mutant table (``MUTANT_PER_UNIT=2``).
+tests check behaviour that the build parameters do not change. Every target
+of the requirements is measured in CI on the default build: the full rate
+over 200,000 keys (``throughput_200k``), the write rates
+(``host_write_rate`` and its seeds), the latency (``latency``) and both
+table fits (``builder_fit``).
+
+Steps and jobs
+~~~~~~~~~~~~~~
+
+The run first installs the venv and has the table builder write the cases
+of all five simulated builds. From then on no step writes a folder that
+another step reads: ``make cases`` builds a case folder again only when the
+builder or the Makefile has changed, and every test run has a test folder of
+its own. Two workers then take the steps from one queue, longest first, each
+with half of the cores (one each on two cores), so that the simulators never
+outnumber the cores and a worker that finishes early takes the next step.
+The default build's list is dealt into four parts of about equal time
+(``make test TEST_PART=1/4`` to ``4/4``). ``make test`` deals the tests
+longest first, each to the part with the least time so far, by the times in
+``dv/tests/durations.txt``, and writes each part to a folder of its own. A
+test missing from that file counts as long as the longest one there. Lint
+runs its builds one at a time, because Verilator takes 4.7 GB on the
+``ipv6`` build.
+
+The wall limit of a test only ends a run that hangs. The check is the
+testbench's cycle watchdog: 3,000,000 cycles unless the list gives
+``+MAX_CYCLES``. A top-level test may take ``TIMEOUT_MARGIN`` (4) times its
+cycle budget at ``SIM_CYCLE_RATE`` cycles per second, and at least
+``TEST_TIMEOUT`` (900 s), which is also the limit of the unit and Python
+tests. The rate is 300 cycles per second of processor time, the slowest we
+measured: ``ecc_scrub_words`` on the largest corner build ran 60,000 cycles,
+start-up included, in 194 s of processor time on a loaded machine. So a
+test with the default watchdog may run 40,000 s, far longer than CI allows,
+and only a hang ends at that limit. The simulator's batch takes one limit
+for all its runs, so each run gets the longest limit of its batch, which is
+53,334 s in a part of the default list that holds ``ecc_scrub_race``
+(``+MAX_CYCLES=4000000``).
+
+The table gives the processor time of the steps, each measured on its own
+with its make command and one job (as a worker has on two cores), on an
+eight-core machine that other jobs kept loaded. Such load inflates processor
+time several times over: ``ecc_scrub_part`` alone took 558 s there, where
+``ecc_scrub_pass``, with 70% more cycles, took 194 s of wall time on a quiet
+machine (``dv/tests/durations.txt``). The default build's list, lint and the
+20-level build were not measured this way, and the largest corner build had
+used over 860 s for the first 37 of its 65 tests when the time ran out.
+
+====================  ======================================  ==============
+Step                  Command                                 Processor time
+====================  ======================================  ==============
+``test_part1`` to 4   ``make test TEST_PART=k/4               Not measured
+                      SKIP=ecc_scrub_pass``
+``lint``              ``make lint LINT_JOBS=1``               Not measured
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20  Not measured
+                      BUCKET_STAGES=16 ...``
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    WIDE_FIGURE
+                      NODE_STAGES=20 BUCKET_STAGES=16 ...``
+``corner_t8``         ``make test NUM_TREES=8                 711 s
+                      OVF_ENTRIES=512 ...``
+``corner_min``        ``make test PROFILE=min ...``           429 s
+``formal``            ``make formal JOBS=1``                  220 s
+``mutants``           ``make mutants JOBS=1                   177 s
+                      MUTANT_PER_UNIT=2``
+``elab``              ``make elab``, default build            5 s
+``elab_deep``         ``make elab`` at 20 levels              6 s
+``elab_wide``         ``make elab``, ``ipv6`` with 8 trees    9 s
+``venv``, ``cases``   ``make venv cases``, default build      23 s
+====================  ======================================  ==============
+
+Before this change, the two-core run used 11,470 s of processor time, 7,334
+s of it the default build's list, with six simulators sharing the two cores.
+The quiet-machine times of ``dv/tests/durations.txt`` add up to 2,823 s for
+the simulations of that list. With one simulator per core we expect the
+list near those times plus the Python tests and four compiles, about 3,400
+s, and the whole run at 5,000 to 6,500 s of processor time, that is 45 to 60
+minutes on two cores with the last step ending alone. This estimate was not
+checked by a two-core run.
+
+Only in ``make release``
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These checks left ``.ci/run`` for its time limit and run in ``make
+release`` before each release. None of them measures a target of the
+requirements.
+
+=============================  ================  ===========================
+Check                          Build             Last result
+=============================  ================  ===========================
+``ecc_scrub_pass``             Default           Passed (1,966,077 cycles)
+                                                 in ``.ci/run`` on six
+                                                 cores. In the two-core run
+                                                 it was stopped by the old
+                                                 900 s wall limit.
+Mutant rows past the first     Default           28 killed and 2 proved
+two of each unit (8 of 30)                       equivalent, previous
+                                                 release
+``make release`` lists of the  20 levels, the    Passed in ``.ci/run`` on
+other builds beyond their CI   largest, the      six cores before they left
+lists, four tree unit tests    smallest and      CI
+among them                     eight trees
+=============================  ================  ===========================
+
+``ecc_scrub_part`` runs the first 60% of the pass of ``ecc_scrub_pass``
+with the same table, keys and broken counter pair, and the same log, count
+and readback checks (see :doc:`test_plan`). CI runs the first two rows of
+each unit of the mutant table (``MUTANT_PER_UNIT=2``). The release lists of
+the other builds are the short list with ``builder_update``,
+``host_write_rate`` and the ``ovf_`` tests, and on the 20-level and largest
+builds also the counter, credit and ECC tests, the larger builder tables and
+``random_lookup`` with its seed 41.
 
 A unit test whose testbench top takes none of the parameters that differ from
 the default build, on the same key layout, would repeat the default run with
@@ -689,8 +796,8 @@ no build parameter. ``make test SKIP_REPEATS=1`` reports such a test as
 ``SKIP`` with that reason instead of running it again.
 
 ``make test`` starts the longest tests first, in the order of the times in
-``dv/tests/durations.txt``. A test missing there counts as long. Every run
-writes the times it took to ``durations.txt`` in its test folder.
+``dv/tests/durations.txt``. Every run writes the times it took to
+``durations.txt`` in its test folder.
 
 Full-size tables
 ----------------
