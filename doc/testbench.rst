@@ -733,7 +733,7 @@ Step                  Command                                 Processor time
 ``lint``              ``make lint LINT_JOBS=1``               Not measured
 ``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20  Not measured
                       BUCKET_STAGES=16 ...``
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    WIDE_FIGURE
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    Not finished
                       NODE_STAGES=20 BUCKET_STAGES=16 ...``
 ``corner_t8``         ``make test NUM_TREES=8                 711 s
                       OVF_ENTRIES=512 ...``
