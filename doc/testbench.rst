@@ -722,8 +722,8 @@ eight-core machine that other jobs kept loaded. Such load inflates processor
 time several times over: ``ecc_scrub_part`` alone took 558 s there, where
 ``ecc_scrub_pass``, with 70% more cycles, took 194 s of wall time on a quiet
 machine (``dv/tests/durations.txt``). The default build's list, lint and the
-20-level build were not measured this way, and the largest corner build had
-used over 860 s for the first 37 of its 65 tests when the time ran out.
+20-level build were not measured this way. One run of the largest corner
+build took up to 4.6 GB.
 
 ====================  ======================================  ==============
 Step                  Command                                 Processor time
@@ -733,7 +733,7 @@ Step                  Command                                 Processor time
 ``lint``              ``make lint LINT_JOBS=1``               Not measured
 ``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20  Not measured
                       BUCKET_STAGES=16 ...``
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    Not finished
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    1,508 s
                       NODE_STAGES=20 BUCKET_STAGES=16 ...``
 ``corner_t8``         ``make test NUM_TREES=8                 711 s
                       OVF_ENTRIES=512 ...``
