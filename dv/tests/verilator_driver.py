@@ -27,9 +27,13 @@ RUN_FLAGS = ["+verilator+rand+reset+2"]
 # that gave four translation units of about 100 MB each that the compiler
 # never finished. One file per unit compiles in parallel and in bounded
 # memory. The top-level testbench is several hundred MB of C++, so it gets
-# lighter optimisation than the default -Os.
+# lighter optimisation than the default -Os. Coverage builds take the level
+# of --coverage-opt for their fast and global code.
 OPT_DEFAULT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-OPT_COVERAGE = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+
+def coverage_opt(level):
+    return [f"OPT_FAST=-O{level}", "OPT_SLOW=-O0", f"OPT_GLOBAL=-O{level}"]
 
 # Line coverage also places a point on each branch of an if or case, which
 # the coverage report counts as branch coverage. The configuration file
@@ -59,7 +63,7 @@ def build_key(test):
     return f"{test['top']}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
 
-def build(verilator, work, test, threads, timeout, coverage):
+def build(verilator, work, test, threads, timeout, coverage, opt):
     """Build one testbench, returning the executable or None and the problem."""
     obj = work / build_key(test)
     obj.mkdir(parents=True, exist_ok=True)
@@ -71,7 +75,7 @@ def build(verilator, work, test, threads, timeout, coverage):
         verilate += ["-f", file_list]
     verilate += [f"-G{param}" for param in test["params"]]
     compile_cpp = ["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(threads),
-                   *(OPT_COVERAGE if coverage else OPT_DEFAULT)]
+                   *(coverage_opt(opt) if coverage else OPT_DEFAULT)]
     start = time.monotonic()
     with open(obj / "build.log", "w", encoding="utf-8") as log:
         for step in (verilate, compile_cpp):
@@ -115,6 +119,8 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--coverage", action="store_true",
                         help="measure line and branch coverage into <log>.dat")
+    parser.add_argument("--coverage-opt", type=int, choices=(0, 1, 2), default=0,
+                        help="compiler optimisation level of a coverage build")
     args = parser.parse_args()
 
     tests = json.loads(Path(args.manifest).read_text(encoding="utf-8"))
@@ -169,7 +175,8 @@ def main():
                     key = item[1]
                     try:
                         executable, problem = build(args.verilator, work, groups[key][0],
-                                                    threads, args.build_timeout, args.coverage)
+                                                    threads, args.build_timeout, args.coverage,
+                                                    args.coverage_opt)
                     except OSError as err:
                         executable, problem = None, f"build could not run: {err}"
                     with lock:
