@@ -276,17 +276,26 @@ clean:
 # Line and branch coverage of rtl/ and the cover points of the test plan, in
 # Verilator, over the top-level tests in COVERAGE_TOP (all of the list by
 # default) and the tests of the unit testbenches in COVERAGE_UNITS. Excluded
-# files and their reasons are in the exclusions list. The build parameters
-# choose the top-level build. We measure on NUM_TREES=1 OVF_ENTRIES=32, whose
-# model is a third of the default build's C++ and runs the same RTL lines
-# (see doc/testbench.rst). The target is not in CI.
+# files and their reasons are in the exclusions list. The target is not in
+# CI.
+#
+# We measure on COVERAGE_BUILD: the depths of the layout build on one tree of
+# the default shape with 32 overflow entries. Its coverage points are those of
+# the full depths and of more trees (see doc/testbench.rst), its model is the
+# smallest that runs the whole list, and a scrub pass is a quarter as long.
+# Build parameters given on the command line replace those of COVERAGE_BUILD.
 #
 # The top-level tests run first, on their own, so that their build gets every
 # job. Tests whose length is a plusarg run a shorter form here
-# (COVERAGE_PLUSARGS); every other test runs as listed.
+# (COVERAGE_PLUSARGS); every other test runs as listed. COVERAGE_OPT is the
+# compiler's optimisation level for the instrumented models.
 
+COVERAGE_BUILD         ?= PROFILE=ipv4 NUM_TREES=1 NODE_STAGES=12 BUCKET_STAGES=8 OVF_ENTRIES=32 \
+	NODES_PER_TREE=292 LEAVES_PER_TREE=2048 RULE_SLOTS=512 ACTIONS=2048
+COVERAGE_VARS          := PROFILE NUM_TREES NODE_STAGES BUCKET_STAGES OVF_ENTRIES $(DEPTHS)
 VERILATOR_COVERAGE     ?= verilator_coverage
 COVERAGE_MIN           ?= 90
+COVERAGE_OPT           ?= 1
 COVERAGE_UNITS         ?= key res common bkt ovf ctr tree gen ecc upd regs
 COVERAGE_TOP           ?= all
 COVERAGE_PLUSARGS      ?= throughput_200k:+KEYS=20000 ecc_scrub_rate:+KEYS=20000
@@ -302,15 +311,21 @@ COVERAGE_UNIT_TESTS     = $(shell awk -v units=" $(COVERAGE_UNITS) " \
 	$(TEST_LIST))
 COVERAGE_REGRESS        = $(HOST_PYTHON) dv/tests/regress.py \
 	--list $(TEST_LIST) --known $(KNOWN_FAILURES) \
-	--build $(BUILD_NAME) --sim verilator --driver "$(SIM_DRIVER_verilator) --coverage" \
-	--rtl $(RTL_F) --rtl $(MACRO_F) $(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
+	--build $(BUILD_NAME) --sim verilator \
+	--driver "$(SIM_DRIVER_verilator) --coverage --coverage-opt $(COVERAGE_OPT)" \
+	$(addprefix --rtl ,$(DEFINES_F)) --rtl $(RTL_F) --rtl $(MACRO_F) \
+	$(addprefix --param ,$(TOP_PARAMS)) --python $(PYTHON) \
 	--top-plusarg +CASE_DIR=$(CASE_DIR) --durations $(DURATIONS) \
 	--jobs $(JOBS) --timeout $(COVERAGE_TEST_TIMEOUT) --build-timeout $(COVERAGE_BUILD_TIMEOUT)
 
-.PHONY: coverage
+.PHONY: coverage coverage-build
+
+coverage:
+	@$(MAKE) --no-print-directory coverage-build $(COVERAGE_BUILD) \
+	  $(foreach v,$(COVERAGE_VARS),$(if $(filter command line,$(origin $(v))),$(v)=$($(v))))
 
 # A failed test still adds its coverage, but fails the target
-coverage: venv cases
+coverage-build: venv cases $(DEFINES_F)
 	@rm -rf $(COVERAGE_DIR)
 	@start=$$(date +%s); \
 	top=0; \
@@ -326,7 +341,7 @@ coverage: venv cases
 	  --out $(COVERAGE_DIR) --verilator-coverage $(VERILATOR_COVERAGE) --min $(COVERAGE_MIN) \
 	  --exclude dv/tests/coverage_exclusions.txt --points $(COVERAGE_POINTS); \
 	covered=$$?; \
-	echo "coverage took $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; \
+	echo "coverage of $(BUILD_NAME) took $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; \
 	exit $$((top | unit | covered))
 
 # Formal proofs at small sizes, with the same properties run as SVA in the
