@@ -102,7 +102,6 @@ module cla_tree
   inject_e                      acc_inject_r;
   logic       [     NODE_W-1:0] acc_data_a_r;
   logic       [     BASE_W-1:0] acc_data_b_r;
-  logic       [NODE_WORD_W-1:0] acc_node_word_r;
   logic       [LEAF_WORD_W-1:0] acc_leaf_word_r;
   logic       [ROOT_WORD_W-1:0] acc_root_word_r;
   logic                         acc_applied;
@@ -234,21 +233,22 @@ module cla_tree
   // so the levels write them during the clear without a select. A clear select
   // in front of the data pins fanned out to every level's macros.
   //
-  // Each level keeps its own base word, loaded only for an op at that level,
-  // so a word register drives the pins of one level. One shared register
-  // drove some 40 macro pins and its own hold through a single net.
+  // Each level keeps its own node and base words, loaded only for an op at
+  // that level, so a word register drives the pins of one level. One shared
+  // register drove some 40 macro pins and its own hold through a single net,
+  // which missed the clock by 217 ps for the base word at 12 levels and for
+  // the node word at 20.
+  logic [NODE_STAGES-1:0][NODE_WORD_W-1:0] level_node_word_r;
   logic [NODE_STAGES-1:0][BASE_WORD_W-1:0] level_base_word_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc_node_word_r   <= '0;
-      level_base_word_r <= '0;
-    end else if (acc_state_r == ACC_ENCODE) begin
-      acc_node_word_r <= node_encoded ^ NODE_WORD_W'(inject_flip);
-      for (int l = 0; l < NODE_STAGES; l++) begin
-        if (acc_is_level && acc_stage_r == LEVEL_W'(l)) begin
-          level_base_word_r[l] <= base_encoded ^ BASE_WORD_W'(inject_flip);
-        end
+    for (int l = 0; l < NODE_STAGES; l++) begin
+      if (!i_rst_n) begin
+        level_node_word_r[l] <= '0;
+        level_base_word_r[l] <= '0;
+      end else if (acc_state_r == ACC_ENCODE && acc_is_level && acc_stage_r == LEVEL_W'(l)) begin
+        level_node_word_r[l] <= node_encoded ^ NODE_WORD_W'(inject_flip);
+        level_base_word_r[l] <= base_encoded ^ BASE_WORD_W'(inject_flip);
       end
     end
   end
@@ -459,7 +459,7 @@ module cla_tree
         .i_acc_base_read     (level_base_read_r),
         .i_acc_gen           (acc_gen_r),
         .i_acc_index         (acc_index_r[NODE_IDX_W-1:0]),
-        .i_acc_node_word     (acc_node_word_r),
+        .i_acc_node_word     (level_node_word_r[l]),
         .i_acc_base_word     (level_base_word_r[l]),
         .o_acc_applied       (level_applied[l]),
         .o_node_data         (level_node_data[l]),

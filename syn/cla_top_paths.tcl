@@ -60,6 +60,7 @@ set bucket_cycle3_ends {
 
 set tree_access_ends {
   g_tree*.u_tree.acc_*
+  g_tree*.u_tree.level_node_word_r*
   g_tree*.u_tree.level_base_word_r*
 }
 
