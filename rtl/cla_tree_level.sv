@@ -72,6 +72,23 @@ module cla_tree_level
     return gt[0];
   endfunction
 
+  // Greater-than of a whole field from its chunk flags, chunk 0 lowest, merged
+  // in pairs the same way. The equal flag of chunk 0 is never read.
+  function automatic logic chunks_greater(input logic [CHUNKS-1:0] gt_in,
+                                          input logic [CHUNKS-1:0] eq_in);
+    logic [CHUNKS-1:0] gt;
+    logic [CHUNKS-1:0] eq;
+    gt = gt_in;
+    eq = eq_in;
+    for (int span = 1; span < CHUNKS; span *= 2) begin
+      for (int i = 0; i + span < CHUNKS; i += 2 * span) begin
+        gt[i] = gt[i+span] || (eq[i+span] && gt[i]);
+        eq[i] = eq[i+span] && eq[i];
+      end
+    end
+    return gt[0];
+  endfunction
+
   // Lookup at the SRAMs
   logic       lookup_read;
   logic       node_busy;
@@ -578,14 +595,12 @@ module cla_tree_level
   // same cycle to the field that each cut uses. A chunk of the endpoint above
   // a field's width meets zeros of the key, so there it only needs a zero
   // test, which all fields share.
-  logic [    CUTS-1:0]              cut_low;
+  logic [    CUTS-1:0]              cut_gt;
   logic [    CUTS-1:0][CHUNKS-1:0] chunk_gt;
   logic [    CUTS-1:0][CHUNKS-1:0] chunk_eq;
   logic [CHILDREN-1:0]              child_hot;
 
   for (genvar c = 0; c < CUTS; c++) begin : g_cut
-    logic [CHUNKS-1:0] gt_low;
-
     for (genvar k = 0; k < CHUNKS; k++) begin : g_chunk
       logic [   CHUNK_W-1:0] endpoint_chunk;
       logic [NUM_FIELDS-1:0] field_gt;
@@ -613,12 +628,10 @@ module cla_tree_level
         end
       end
 
-      assign gt_low[k] = |(field_sel[c] & field_gt);
+      assign chunk_gt[c][k] = |(field_sel[c] & field_gt);
 
       if (k > 0) begin : g_upper
         logic [NUM_FIELDS-1:0] field_eq;
-        logic                  eq_r;
-        logic                  gt_r;
 
         for (genvar f = 0; f < NUM_FIELDS; f++) begin : g_field_eq
           if (k < (FIELD_W[f] + CHUNK_W - 1) / CHUNK_W) begin : g_key
@@ -628,57 +641,37 @@ module cla_tree_level
           end
         end
 
-        always_ff @(posedge i_clk) begin
-          gt_r <= gt_low[k];
-          eq_r <= |(field_sel[c] & field_eq);
-        end
-
-        assign chunk_gt[c][k] = gt_r;
-        assign chunk_eq[c][k] = eq_r;
+        assign chunk_eq[c][k] = |(field_sel[c] & field_eq);
       end else begin : g_lowest
-        assign chunk_gt[c][k] = 1'b0;
         assign chunk_eq[c][k] = 1'b0;
       end
     end
 
-    assign cut_low[c] = gt_low[0];
+    assign cut_gt[c] = chunks_greater(chunk_gt[c], chunk_eq[c]);
   end
 
-  // With one chunk the child number is known in cycle 2 and is registered
-  // one-hot, so each cut bit does not have to drive every child's select.
-  // Wider fields combine the chunks in cycle 3, from the top one down.
+  // With one chunk the child number is registered one-hot, so each cut bit
+  // does not have to drive every child's select. Wider fields register the
+  // cut bits and decode them in cycle 3. Their chunks combine here, as pairs
+  // in a tree like the compares: a chain of three chunks in cycle 3 left the
+  // child select 34 ps short at 128-bit fields.
   if (CHUNKS == 1) begin : g_child_hot
     logic [CHILDREN-1:0] child_hot_r;
 
-    // Only chunk 0 exists, whose pair stays at zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_chunks;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_chunks = ^{chunk_gt, chunk_eq};
-
     always_ff @(posedge i_clk) begin
-      for (int n = 0; n < CHILDREN; n++) child_hot_r[n] <= cut_low == CUTS'(n);
+      for (int n = 0; n < CHILDREN; n++) child_hot_r[n] <= cut_gt == CUTS'(n);
     end
 
     assign child_hot = child_hot_r;
   end else begin : g_child_combine
-    logic [ CUTS-1:0] child;
-    logic [CHUNKS-1:0] gt_low_r [CUTS];
+    logic [CUTS-1:0] cut_gt_r;
 
     always_ff @(posedge i_clk) begin
-      for (int c = 0; c < CUTS; c++) gt_low_r[c][0] <= cut_low[c];
+      cut_gt_r <= cut_gt;
     end
 
     always_comb begin
-      for (int c = 0; c < CUTS; c++) begin
-        logic combined;
-        combined = gt_low_r[c][0];
-        for (int k = 1; k < CHUNKS; k++) begin
-          combined = chunk_gt[c][k] || (chunk_eq[c][k] && combined);
-        end
-        child[c] = combined;
-      end
-      for (int n = 0; n < CHILDREN; n++) child_hot[n] = child == CUTS'(n);
+      for (int n = 0; n < CHILDREN; n++) child_hot[n] = cut_gt_r == CUTS'(n);
     end
   end
 
@@ -697,6 +690,8 @@ module cla_tree_level
   walk_e [CHILDREN-1:0] child_kind;
   logic  [CHILDREN-1:0] child_read;
   logic  [CHILDREN-1:0] child_base_bad;
+  logic  [CHILDREN-1:0] child_indexed;
+  logic  [CHILDREN-1:0] child_leaf;
 
   always_comb begin
     for (int n = 0; n < CHILDREN; n++) begin
@@ -710,6 +705,9 @@ module cla_tree_level
       endcase
       child_base_bad[n] = child_type_r[n] == CHILD_LEAF ||
           (child_type_r[n] == CHILD_INTERNAL && !LAST_LEVEL);
+      child_indexed[n] = !bad && (child_type_r[n] == CHILD_INTERNAL ||
+                                  child_type_r[n] == CHILD_LEAF);
+      child_leaf[n] = child_type_r[n] == CHILD_LEAF;
 
       // An uncorrectable word is reported as such even if it also looks malformed
       if (node_fail_r || bad) begin
@@ -725,12 +723,15 @@ module cla_tree_level
     end
   end
 
-  walk_e               kind;
-  logic                read;
-  logic                base_bad;
-  logic                carry;
-  logic  [CHILD_W-1:0] low;
-  logic  [ HIGH_W-1:0] high;
+  walk_e                  kind;
+  logic                   read;
+  logic                   base_bad;
+  logic                   carry;
+  logic                   indexed;
+  logic                   leaf;
+  logic  [   CHILD_W-1:0] low;
+  logic  [    HIGH_W-1:0] high;
+  logic  [LEAF_IDX_W-1:0] index;
 
   always_comb begin
     logic [1:0] kind_bits;
@@ -738,20 +739,28 @@ module cla_tree_level
     read      = 1'b0;
     base_bad  = 1'b0;
     carry     = 1'b0;
+    indexed   = 1'b0;
+    leaf      = 1'b0;
     low       = '0;
     for (int n = 0; n < CHILDREN; n++) begin
       kind_bits = kind_bits | ({2{child_hot[n]}} & child_kind[n]);
       read      = read | (child_hot[n] & child_read[n]);
       base_bad  = base_bad | (child_hot[n] & child_base_bad[n]);
       carry     = carry | (child_hot[n] & child_carry_r[n]);
+      indexed   = indexed | (child_hot[n] & child_indexed[n]);
+      leaf      = leaf | (child_hot[n] & child_leaf[n]);
       low       = low | ({CHILD_W{child_hot[n]}} & child_low_r[n]);
     end
     kind = walk_e'(kind_bits);
   end
 
+  // The index of a node or leaf walk, and zero for any other. The failed flag
+  // of the word comes in at the last gate, because its fan-out to every
+  // child's kind ahead of the index missed the clock by 6 ps at 20 levels.
   always_comb begin
-    if (kind == WALK_LEAF) high = carry ? leaf_high_up_r : leaf_high_r;
+    if (leaf) high = carry ? leaf_high_up_r : leaf_high_r;
     else high = carry ? node_high_up_r : node_high_r;
+    index = {LEAF_IDX_W{indexed && !node_fail_r}} & {high, low};
   end
 
   always_comb begin
@@ -760,20 +769,16 @@ module cla_tree_level
       o_walk.kind = kind;
       o_walk.read_here = read;
       o_walk.level = '0;
-      o_walk.index = '0;
+      o_walk.index = index;
       case (kind)
-        WALK_NODE: begin
-          o_walk.level = next_level_r;
-          o_walk.index = {high, low};
-        end
-        WALK_LEAF:  o_walk.index = {high, low};
+        WALK_NODE: o_walk.level = next_level_r;
         WALK_ERROR: begin
           o_walk.malformed = !node_ecc_r;
           if (node_fail_r) o_walk.loc = fail_loc_r;
           else if (base_bad) o_walk.loc = base_bad_loc_r;
           else o_walk.loc = node_bad_loc_r;
         end
-        default: ;
+        default:   ;
       endcase
     end
   end
@@ -832,6 +837,11 @@ module cla_tree_level
   a_child_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_3_r |-> !$isunknown(child_hot) && $onehot(child_hot));
+
+  a_index_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_3_r |-> (indexed && !node_fail_r) == (kind == WALK_NODE || kind == WALK_LEAF) &&
+                     (kind != WALK_LEAF || leaf) && (kind != WALK_NODE || !leaf));
 `endif
 
 endmodule

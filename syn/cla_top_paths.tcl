@@ -35,9 +35,8 @@ set tree_cycle2_ends {
   g_tree*.u_tree.g_level*.u_level.fail_loc_r*
   g_tree*.u_tree.g_level*.u_level.node_bad_loc_r*
   g_tree*.u_tree.g_level*.u_level.base_bad_loc_r*
-  g_tree*.u_tree.g_level*.u_level.g_cut*
   g_tree*.u_tree.g_level*.u_level.g_child_hot.child_hot_r*
-  g_tree*.u_tree.g_level*.u_level.g_child_combine.gt_low_r*
+  g_tree*.u_tree.g_level*.u_level.g_child_combine.cut_gt_r*
 }
 set tree_cycle3_starts $tree_cycle2_ends
 
