@@ -112,10 +112,167 @@ Scrubber                                   +175.8 ps  to ``word_r``
 Register block                             +179.6 ps  to ``hit_count_r``
 =========================================  =========  ============================================================
 
+The largest corner build has not been synthesized whole. Its paths are timed
+in two smaller builds, described under `Largest builds`_. The default build
+has not been synthesized again since the tree changes made there, which give
+each of its 12 levels a node word register of its own.
+
+Largest builds
+--------------
+
 The largest corner build (``PROFILE=ipv6 NUM_TREES=8 NODE_STAGES=20
-BUCKET_STAGES=16``) has not been synthesized. From the default run we
-estimate 5 to 6 million cells and 18 to 24 GB of memory, which this machine
-could not spare.
+BUCKET_STAGES=16 OVF_ENTRIES=512``) would not fit in the memory of this
+machine, so we time its paths in two smaller builds that hold them between
+them. A tree level depends only on the key and the number of levels, so
+build 1 has exactly the tree levels of the largest build. Its bank has the
+same entries at the full key width, and its bucket stages have the same
+compares with eight times as many macro rows. Build 2 has the resolver, the
+bank and the access bus at their full size, with the narrow key of ``min``.
+
+=====  ====================================================  =====================================================
+Build  Command                                               Paths of the largest build
+=====  ====================================================  =====================================================
+1      ``make synth PROFILE=ipv6 NUM_TREES=1                 128-bit field compares, 20 tree levels, 16 bucket
+       NODE_STAGES=20 BUCKET_STAGES=16 OVF_ENTRIES=512``     stages, 512 bank entries at the full key width
+2      ``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4    the resolver over eight trees and the bank, the
+       BUCKET_STAGES=2 OVF_ENTRIES=512``                     access bus and scrub returns of all 19 units
+=====  ====================================================  =====================================================
+
+Both ran with ``JOBS=3``. Build 1 ran twice, on the RTL before and after the
+tree changes described below, and build 2 once, on the RTL before them.
+Those changes do not touch any path that failed in build 2.
+
+=========================================  ======================  ======================  ======================
+Figure                                     Build 1, before         Build 1, after          Build 2, before
+=========================================  ======================  ======================  ======================
+Cells                                      2,866,777               2,897,289               1,156,874
+Registers                                  419,470                 427,972                 219,494
+Area                                       1,618,640 um\ :sup:`2`  1,623,070 um\ :sup:`2`  1,062,350 um\ :sup:`2`
+Worst setup slack, layout estimate         +52 ps                  +48 ps                  +8 ps
+Worst setup slack, ideal clock             -217.2 ps               -115.5 ps               -1,436.8 ps
+Total negative slack, ideal clock          -672.0 ps               -49,713.3 ps            -4,611,370.5 ps
+Failing endpoints, ideal clock             29                      456                     7,105
+Processor time                             1,233 s                 1,231 s                 579 s
+Wall time                                  67 min, stopped         27 min                  52 min
+Peak memory                                8.9 GB                  9.1 GB                  3.6 GB
+=========================================  ======================  ======================  ======================
+
+The first run of build 1 and the run of build 2 shared the machine with jobs
+that kept the load average between 25 and 40, and the second run of build 1
+had it nearly to itself. The first run of build 1 wrote its netlist, the
+reports and the list of every failing endpoint, and was then stopped by the
+machine's out-of-memory killer while it wrote the group reports, after 9 of
+the 20 groups. Every endpoint in its failing list belongs to the tree, so the
+groups it did not report (n/r below) met the clock. Every run meets the clock
+by the layout estimate, and ``make synth`` fails all three on the ideal-clock
+slack.
+
+The worst slack of each register group, with ideal clocks:
+
+=========================================  ===========  ===========  ===========
+Group                                      Build 1,     Build 1,     Build 2,
+                                           before       after        before
+=========================================  ===========  ===========  ===========
+Tree level, cycle 1 (read, syndrome)       +176.4 ps    +136.6 ps    +111.9 ps
+Tree level, cycle 2 (correct, count, add)  +87.1 ps     +91.4 ps     +135.4 ps
+Tree level, cycle 3 (child select)         -33.6 ps     +211.3 ps    +336.7 ps
+Tree leaf                                  +518.6 ps    +573.8 ps    +568.7 ps
+Tree access register                       -217.2 ps    +385.8 ps    +287.5 ps
+Bucket stage, cycle 1 (read, syndrome)     +305.6 ps    +331.3 ps    +308.7 ps
+Bucket stage, cycle 2 (correct, compare)   +409.0 ps    +473.1 ps    +351.6 ps
+Bucket stage, cycle 3 (match, merge)       +376.9 ps    +291.9 ps    +255.0 ps
+Bucket unit, other                         +184.6 ps    +111.0 ps    -1,436.8 ps
+Command engine, fetch address add          n/r          +231.3 ps    +213.3 ps
+Command engine, completion address adds    n/r          +184.9 ps    +155.5 ps
+Command engine, readback page              n/r          +533.5 ps    +501.0 ps
+Command engine, any                        n/r          +20.6 ps     +31.5 ps
+Key extractor                              n/r          +260.8 ps    +708.4 ps
+Generation unit                            n/r          +591.4 ps    +128.2 ps
+Resolver                                   n/r          +279.9 ps    +175.1 ps
+Overflow bank                              n/r          -115.5 ps    +235.3 ps
+Counters                                   n/r          +228.7 ps    +232.6 ps
+Scrubber                                   n/r          +60.3 ps     -4.2 ps
+Register block                             n/r          +161.2 ps    +73.3 ps
+=========================================  ===========  ===========  ===========
+
+Tree paths of build 1
+  Every failing path of the first run of build 1 was in the tree, in two
+  places, and the second run has no failing path in the tree.
+
+  The access node word (-217.2 ps, one endpoint). One ``acc_node_word_r``
+  fed the node RAM of every level and its own hold, some 39 loads on one
+  small inverter. The base word had the same fault at 12 levels and got a
+  register per level then (see `Command engine and tree access paths`_). The
+  node word now gets the same, ``level_node_word_r``, loaded only for an op
+  at its level. Build 1 has 8,502 more registers after the changes, nearly
+  all of them these.
+
+  Cycle 3 of a tree level (-33.6 ps, 28 endpoints, all at the address pins
+  of the next level's base RAMs). With 128-bit fields each cut compares four
+  chunks, and cycle 3 chained the chunk flags ahead of the child decode and
+  select. The index bit at the end then drove 18 loads through one small
+  gate, about 550 ps of the path. Cycle 2 now merges the chunk flags as a
+  tree of pairs, the same way as the bits of a compare, and registers one
+  flag per cut (``cut_gt_r``), so cycle 3 starts at the decode. Builds whose
+  widest field fits one chunk (``ipv4`` and ``min``) still register the
+  child number one-hot in cycle 2. Eight of the endpoints (down to -6.0 ps)
+  ran from ``node_fail_r``, which reached the index through the kind of every
+  child. The index is now the picked child's index under one mask flag, and
+  ``node_fail_r`` enters at the mask, the last gate before the fan-out. An
+  assertion checks the flag against the kind.
+
+  Latency and every value at the ports are unchanged. The test ``latency``
+  measures 96 cycles at 20 levels and 16 stages, both on build 1 and with
+  ``make test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 TESTS=latency``,
+  against a limit of 125.
+
+Overflow bank in build 1
+  The second run of build 1 misses the clock in the bank (-115.5 ps, 456
+  endpoints, all but three from ``select_r`` of one entry to the write
+  enables of its stored word). The inverted select of entry 372 drives 140
+  loads through one small inverter (808 ps), and behind it the write enable
+  of the entry reaches some 450 flops. The first run met the same RTL, and no
+  bank path was among its failing endpoints, so this is the run-to-run
+  spread of synthesis on a net of high fan-out rather than a change of the
+  logic. It has not been changed. A write enable per entry taken from a
+  register of its own, and a read select apart from it, would keep the
+  select off both nets.
+
+Paths of build 2
+  Build 2 fails in two units, and none of its failing paths has been changed.
+
+  The bucket unit (-1,436.8 ps, 7,104 endpoints, all at the read rows and
+  address pins of the stage RAMs). The paths start at ``clearing_r`` (4,224
+  endpoints, -579.7 to -769.4 ps), at the leaf's output (2,400 endpoints,
+  down to -1,417.4 ps) and at ``acc_to_vis_r`` (480 endpoints). In the worst
+  one the chip select of a stage RAM drives 49 loads through one small gate,
+  which takes 1,705 ps. With eight trees of two stages each stage holds a
+  sixteenth of the slots, as in build 1 and in the shipped build with one
+  tree of 16 stages, so its RAM has eight times the rows of a stage of the
+  largest build. Build 1 has the same logic at the same depth, with wider
+  words, and met it in both runs (+184.6 ps and +111.0 ps). This is again
+  how synthesis sized these nets in one run, and it is not a path of the
+  largest build.
+
+  The scrubber (-4.2 ps, one endpoint). The unit number of ``o_scrub_done``
+  from the generation unit is decoded over 19 units, selects that unit's
+  scrub word, and the next word is worked out from it and written back to
+  ``word_r``, some 25 gates. This is a path of the largest build. Working out
+  the next word of every unit from its own ``word_r`` and selecting only the
+  result would take the decode and the select off the front of the step. That
+  change has not been made or tried.
+
+A run of build 1 with 8 bank entries on the RTL after the changes (``make
+synth PROFILE=ipv6 NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16
+OVF_ENTRIES=8``) met the clock in the tree access register (+206.3 ps) and
+in cycle 3 (+76.6 ps), but missed it with ideal clocks in four groups that
+met in both full runs of build 1: the register block (-100.6 ps), the bucket
+unit (-68.2 ps), the command engine (-47.2 ps) and cycle 2 of a tree level
+(-9.7 ps, level 16). Three of these paths pass a net of 16 to 60 loads on
+one small gate, and the command engine's is a chain of some 30 gates into the
+executor's page sum. With ideal clocks and no buffer repair, such nets move a
+group's slack by 100 ps or more from one run to the next, while the layout
+estimate of every run stayed between +8 ps and +52 ps.
 
 Command engine and tree access paths
 ------------------------------------
