@@ -138,62 +138,60 @@ Build  Command                                               Paths of the larges
        BUCKET_STAGES=2 OVF_ENTRIES=512``                     access bus and scrub returns of all 19 units
 =====  ====================================================  =====================================================
 
-Both ran with ``JOBS=3``. Build 1 ran twice, on the RTL before and after the
-tree changes described below, and build 2 once, on the RTL before them.
-Those changes do not touch any path that failed in build 2.
+Both ran with ``JOBS=3``, each twice, on the RTL before and after the tree
+changes described below.
 
-=========================================  ======================  ======================  ======================
-Figure                                     Build 1, before         Build 1, after          Build 2, before
-=========================================  ======================  ======================  ======================
-Cells                                      2,866,777               2,897,289               1,156,874
-Registers                                  419,470                 427,972                 219,494
-Area                                       1,618,640 um\ :sup:`2`  1,623,070 um\ :sup:`2`  1,062,350 um\ :sup:`2`
-Worst setup slack, layout estimate         +52 ps                  +48 ps                  +8 ps
-Worst setup slack, ideal clock             -217.2 ps               -115.5 ps               -1,436.8 ps
-Total negative slack, ideal clock          -672.0 ps               -49,713.3 ps            -4,611,370.5 ps
-Failing endpoints, ideal clock             29                      456                     7,105
-Processor time                             1,233 s                 1,231 s                 579 s
-Wall time                                  67 min, stopped         27 min                  52 min
-Peak memory                                8.9 GB                  9.1 GB                  3.6 GB
-=========================================  ======================  ======================  ======================
+=========================================  ======================  ======================  ======================  ======================
+Figure                                     Build 1, before         Build 1, after          Build 2, before         Build 2, after
+=========================================  ======================  ======================  ======================  ======================
+Cells                                      2,866,777               2,897,289               1,156,874               1,167,830
+Registers                                  419,470                 427,972                 219,494                 222,804
+Area                                       1,618,640 um\ :sup:`2`  1,623,070 um\ :sup:`2`  1,062,350 um\ :sup:`2`  1,063,941 um\ :sup:`2`
+Worst setup slack, layout estimate         +52 ps                  +48 ps                  +8 ps                   +25 ps
+Worst setup slack, ideal clock             -217.2 ps               -115.5 ps               -1,436.8 ps             -1,403.2 ps
+Total negative slack, ideal clock          -672.0 ps               -49,713.3 ps            -4,611,370.5 ps         -4,292,215.5 ps
+Failing endpoints, ideal clock             29                      456                     7,105                   7,104
+Processor time                             1,233 s                 1,231 s                 579 s                   579 s
+Wall time                                  67 min, stopped         27 min                  52 min                  15 min
+Peak memory                                8.9 GB                  9.1 GB                  3.6 GB                  3.8 GB
+=========================================  ======================  ======================  ======================  ======================
 
-The first run of build 1 and the run of build 2 shared the machine with jobs
-that kept the load average between 25 and 40, and the second run of build 1
-had it nearly to itself. The first run of build 1 wrote its netlist, the
-reports and the list of every failing endpoint, and was then stopped by the
-machine's out-of-memory killer while it wrote the group reports, after 9 of
-the 20 groups. Every endpoint in its failing list belongs to the tree, so the
+The first runs of both builds shared the machine with jobs that kept the load
+average between 25 and 40, and the second runs met a load of 8 to 14. The
+first run of build 1 wrote its netlist, the reports and the list of every
+failing endpoint, and was then stopped by the machine's out-of-memory killer
+while it wrote the group reports, after 9 of the 20 groups. Every endpoint in its failing list belongs to the tree, so the
 groups it did not report (n/r below) met the clock. Every run meets the clock
-by the layout estimate, and ``make synth`` fails all three on the ideal-clock
+by the layout estimate, and ``make synth`` fails all four on the ideal-clock
 slack.
 
 The worst slack of each register group, with ideal clocks:
 
-=========================================  ===========  ===========  ===========
-Group                                      Build 1,     Build 1,     Build 2,
-                                           before       after        before
-=========================================  ===========  ===========  ===========
-Tree level, cycle 1 (read, syndrome)       +176.4 ps    +136.6 ps    +111.9 ps
-Tree level, cycle 2 (correct, count, add)  +87.1 ps     +91.4 ps     +135.4 ps
-Tree level, cycle 3 (child select)         -33.6 ps     +211.3 ps    +336.7 ps
-Tree leaf                                  +518.6 ps    +573.8 ps    +568.7 ps
-Tree access register                       -217.2 ps    +385.8 ps    +287.5 ps
-Bucket stage, cycle 1 (read, syndrome)     +305.6 ps    +331.3 ps    +308.7 ps
-Bucket stage, cycle 2 (correct, compare)   +409.0 ps    +473.1 ps    +351.6 ps
-Bucket stage, cycle 3 (match, merge)       +376.9 ps    +291.9 ps    +255.0 ps
-Bucket unit, other                         +184.6 ps    +111.0 ps    -1,436.8 ps
-Command engine, fetch address add          n/r          +231.3 ps    +213.3 ps
-Command engine, completion address adds    n/r          +184.9 ps    +155.5 ps
-Command engine, readback page              n/r          +533.5 ps    +501.0 ps
-Command engine, any                        n/r          +20.6 ps     +31.5 ps
-Key extractor                              n/r          +260.8 ps    +708.4 ps
-Generation unit                            n/r          +591.4 ps    +128.2 ps
-Resolver                                   n/r          +279.9 ps    +175.1 ps
-Overflow bank                              n/r          -115.5 ps    +235.3 ps
-Counters                                   n/r          +228.7 ps    +232.6 ps
-Scrubber                                   n/r          +60.3 ps     -4.2 ps
-Register block                             n/r          +161.2 ps    +73.3 ps
-=========================================  ===========  ===========  ===========
+=========================================  ===========  ===========  ===========  ===========
+Group                                      Build 1,     Build 1,     Build 2,     Build 2,
+                                           before       after        before       after
+=========================================  ===========  ===========  ===========  ===========
+Tree level, cycle 1 (read, syndrome)       +176.4 ps    +136.6 ps    +111.9 ps    +128.8 ps
+Tree level, cycle 2 (correct, count, add)  +87.1 ps     +91.4 ps     +135.4 ps    +119.4 ps
+Tree level, cycle 3 (child select)         -33.6 ps     +211.3 ps    +336.7 ps    +275.3 ps
+Tree leaf                                  +518.6 ps    +573.8 ps    +568.7 ps    +391.3 ps
+Tree access register                       -217.2 ps    +385.8 ps    +287.5 ps    +420.2 ps
+Bucket stage, cycle 1 (read, syndrome)     +305.6 ps    +331.3 ps    +308.7 ps    +318.9 ps
+Bucket stage, cycle 2 (correct, compare)   +409.0 ps    +473.1 ps    +351.6 ps    +374.7 ps
+Bucket stage, cycle 3 (match, merge)       +376.9 ps    +291.9 ps    +255.0 ps    +381.0 ps
+Bucket unit, other                         +184.6 ps    +111.0 ps    -1,436.8 ps  -1,403.2 ps
+Command engine, fetch address add          n/r          +231.3 ps    +213.3 ps    +123.2 ps
+Command engine, completion address adds    n/r          +184.9 ps    +155.5 ps    +116.7 ps
+Command engine, readback page              n/r          +533.5 ps    +501.0 ps    +386.5 ps
+Command engine, any                        n/r          +20.6 ps     +31.5 ps     +0.9 ps
+Key extractor                              n/r          +260.8 ps    +708.4 ps    +707.9 ps
+Generation unit                            n/r          +591.4 ps    +128.2 ps    +211.5 ps
+Resolver                                   n/r          +279.9 ps    +175.1 ps    +201.3 ps
+Overflow bank                              n/r          -115.5 ps    +235.3 ps    +258.0 ps
+Counters                                   n/r          +228.7 ps    +232.6 ps    +225.5 ps
+Scrubber                                   n/r          +60.3 ps     -4.2 ps      +108.4 ps
+Register block                             n/r          +161.2 ps    +73.3 ps     +151.7 ps
+=========================================  ===========  ===========  ===========  ===========
 
 Tree paths of build 1
   Every failing path of the first run of build 1 was in the tree, in two
@@ -239,14 +237,16 @@ Overflow bank in build 1
   select off both nets.
 
 Paths of build 2
-  Build 2 fails in two units, and none of its failing paths has been changed.
+  Both runs of build 2 fail in the bucket unit, and the first also in the
+  scrubber. Neither unit has been changed.
 
-  The bucket unit (-1,436.8 ps, 7,104 endpoints, all at the read rows and
-  address pins of the stage RAMs). The paths start at ``clearing_r`` (4,224
-  endpoints, -579.7 to -769.4 ps), at the leaf's output (2,400 endpoints,
-  down to -1,417.4 ps) and at ``acc_to_vis_r`` (480 endpoints). In the worst
-  one the chip select of a stage RAM drives 49 loads through one small gate,
-  which takes 1,705 ps. With eight trees of two stages each stage holds a
+  The bucket unit (-1,436.8 ps and -1,403.2 ps, about 7,100 endpoints, all
+  at the read rows and address pins of the stage RAMs). The paths start at
+  ``clearing_r`` (4,224 endpoints, -473 to -769 ps), at the leaf's output
+  (2,400 to 2,520 endpoints, down to -1,417.4 ps) and at ``acc_to_vis_r``
+  (360 to 480 endpoints). In the worst path of the first run the chip select
+  of a stage RAM drives 49 loads through one small gate, which takes
+  1,705 ps. With eight trees of two stages each stage holds a
   sixteenth of the slots, as in build 1 and in the shipped build with one
   tree of 16 stages, so its RAM has eight times the rows of a stage of the
   largest build. Build 1 has the same logic at the same depth, with wider
@@ -254,13 +254,15 @@ Paths of build 2
   how synthesis sized these nets in one run, and it is not a path of the
   largest build.
 
-  The scrubber (-4.2 ps, one endpoint). The unit number of ``o_scrub_done``
-  from the generation unit is decoded over 19 units, selects that unit's
-  scrub word, and the next word is worked out from it and written back to
-  ``word_r``, some 25 gates. This is a path of the largest build. Working out
-  the next word of every unit from its own ``word_r`` and selecting only the
-  result would take the decode and the select off the front of the step. That
-  change has not been made or tried.
+  The scrubber (-4.2 ps in the first run, one endpoint, and +108.4 ps in the
+  second). The unit number of ``o_scrub_done`` from the generation unit is
+  decoded over 19 units, selects that unit's scrub word, and the next word is
+  worked out from it and written back to ``word_r``, some 25 gates. This is a
+  path of the largest build, and the tree changes do not touch it, so the
+  two figures are the spread between runs. Working out the next word of
+  every unit from its own ``word_r`` and selecting only the result would take
+  the decode and the select off the front of the step. That change has not
+  been made or tried.
 
 A run of build 1 with 8 bank entries on the RTL after the changes (``make
 synth PROFILE=ipv6 NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16
