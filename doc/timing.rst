@@ -246,13 +246,14 @@ Paths of build 2
   (2,400 to 2,520 endpoints, down to -1,417.4 ps) and at ``acc_to_vis_r``
   (360 to 480 endpoints). In the worst path of the first run the chip select
   of a stage RAM drives 49 loads through one small gate, which takes
-  1,705 ps. With eight trees of two stages each stage holds a
-  sixteenth of the slots, as in build 1 and in the shipped build with one
-  tree of 16 stages, so its RAM has eight times the rows of a stage of the
-  largest build. Build 1 has the same logic at the same depth, with wider
-  words, and met it in both runs (+184.6 ps and +111.0 ps). This is again
-  how synthesis sized these nets in one run, and it is not a path of the
-  largest build.
+  1,705 ps. With eight trees of two stages each stage holds a sixteenth of
+  the slots, as in build 1 and in the shipped build with one tree of 16
+  stages, so its RAM has eight times the rows of a stage of the largest
+  build. Build 1 has the same logic at the same depth, with wider words and
+  so more loads on these nets, and met it in both runs (+184.6 ps and
+  +111.0 ps). We therefore take the cause to be the sizing that synthesis
+  chose for these nets in build 2, but we have not found why both of its
+  runs chose it. It is not a path of the largest build.
 
   The scrubber (-4.2 ps in the first run, one endpoint, and +108.4 ps in the
   second). The unit number of ``o_scrub_done`` from the generation unit is
