@@ -113,9 +113,27 @@ Register block                             +179.6 ps  to ``hit_count_r``
 =========================================  =========  ============================================================
 
 The largest corner build has not been synthesized whole. Its paths are timed
-in two smaller builds, described under `Largest builds`_. The default build
-has not been synthesized again since the tree changes made there, which give
-each of its 12 levels a node word register of its own.
+in two smaller builds, described under `Largest builds`_. The tree changes
+made there give each of the 12 levels of the default build a node word
+register of its own. ``make synth`` on the default build after them passed:
+
+=========================================  ====================
+Figure                                     Value
+=========================================  ====================
+Cells                                      1,165,767
+Registers                                  201,385
+Area                                       1,096,632 um\ :sup:`2`
+Worst setup slack, layout estimate         +9 ps
+Worst setup slack, ideal clock             +71.7 ps
+Total negative slack, ideal clock          0 ps
+Failing endpoints, ideal clock             0
+=========================================  ====================
+
+Its worst path with ideal clocks runs from ``slot_r`` of the completion unit
+to ``entry_cpl_addr_r`` (command engine, +71.7 ps). Cycle 3 of a tree level
+has +132.7 ps and the tree access register +118.7 ps. The run took
+15 minutes of wall time and 554 s of processor time with 3 threads, at a
+peak of 3.8 GB.
 
 Largest builds
 --------------
