@@ -715,8 +715,10 @@ outnumber the cores and a worker that finishes early takes the next step.
 The default build's list is dealt into four parts of about equal time
 (``make test TEST_PART=1/4`` to ``4/4``). ``make test`` deals the tests
 longest first, each to the part with the least time so far, by the times in
-``dv/tests/durations.txt``, and writes each part to a folder of its own. A
-test missing from that file counts as long as the longest one there. Lint
+``dv/tests/durations.txt``, and writes each part to a folder of its own. The
+tests of one unit testbench go to one part together, so that every unit
+testbench is built once and only ``cla_tb`` is built in every part. A test
+missing from that file counts as long as the longest one there. Lint
 runs its builds one at a time, because Verilator takes 4.7 GB on the
 ``ipv6`` build.
 

@@ -186,16 +186,28 @@ def wall_limit(args, test, plusargs):
 
 def split_parts(tests, durations, count):
     """Deal the tests into count parts of about equal time, longest first,
-    each to the part with the least time so far. A test with no recorded
-    time counts as the longest recorded one."""
-    longest = max(durations.values(), default=1)
+    each to the part with the least time so far. The tests of one unit
+    testbench stay together, so that each part builds only the testbenches
+    it runs, and such a group also counts the build time recorded as
+    build:<top>. A test with no recorded time counts as the longest one."""
+    longest = max((seconds for name, seconds in durations.items()
+                   if not name.startswith("build:")), default=1)
+    groups = {}
+    for test in tests:
+        key = test["top"] if test["kind"].startswith("unit:") else test["name"]
+        groups.setdefault(key, []).append(test)
     loads = [0] * count
-    parts = [[] for _ in range(count)]
-    for test in sorted(tests, key=lambda t: (-durations.get(t["name"], longest), t["name"])):
+    parts = [set() for _ in range(count)]
+    times = {}
+    for key, members in groups.items():
+        times[key] = sum(durations.get(t["name"], longest) for t in members)
+        if members[0]["kind"].startswith("unit:"):
+            times[key] += durations.get(f"build:{key}", 0)
+    for key in sorted(groups, key=lambda k: (-times[k], k)):
         index = loads.index(min(loads))
-        loads[index] += durations.get(test["name"], longest)
-        parts[index].append(test["name"])
-    return [set(part) for part in parts]
+        loads[index] += times[key]
+        parts[index].update(t["name"] for t in groups[key])
+    return parts
 
 
 def unit_params(test, params):
