@@ -141,6 +141,64 @@ module cla_fv_tb;
       .i_watch          (cp_watch)
   );
 
+  // Engine halt harness
+  logic             hl_rst_n;
+  logic             hl_ring_en;
+  logic             hl_resume;
+  logic             hl_desc_valid;
+  desc_hdr_t        hl_desc_hdr;
+  logic             hl_desc_err;
+  logic      [15:0] hl_desc_index;
+  logic             hl_op_ready;
+  logic             hl_done_try;
+  acc_ret_t         hl_done;
+  logic             hl_cons_step;
+  logic             hl_awready;
+  logic             hl_wready;
+  logic             hl_bvalid_try;
+  logic      [ 1:0] hl_bresp;
+
+  cla_cpl_halt_fv u_halt (
+      .i_clk       (clk),
+      .i_rst_n     (hl_rst_n),
+      .i_ring_en   (hl_ring_en),
+      .i_resume    (hl_resume),
+      .i_desc_valid(hl_desc_valid),
+      .i_desc_hdr  (hl_desc_hdr),
+      .i_desc_err  (hl_desc_err),
+      .i_desc_index(hl_desc_index),
+      .i_op_ready  (hl_op_ready),
+      .i_done_try  (hl_done_try),
+      .i_done      (hl_done),
+      .i_cons_step (hl_cons_step),
+      .i_awready   (hl_awready),
+      .i_wready    (hl_wready),
+      .i_bvalid_try(hl_bvalid_try),
+      .i_bresp     (hl_bresp)
+  );
+
+  // Record compare of the overflow bank
+  logic                    or_first_hit;
+  logic [      PRIO_W-1:0] or_first_prio;
+  logic [   RULE_ID_W-1:0] or_first_rule_id;
+  logic [ACTION_IDX_W-1:0] or_first_action;
+  logic                    or_second_hit;
+  logic [      PRIO_W-1:0] or_second_prio;
+  logic [   RULE_ID_W-1:0] or_second_rule_id;
+  logic [ACTION_IDX_W-1:0] or_second_action;
+
+  cla_ovf_order_fv u_ovf_order (
+      .i_clk           (clk),
+      .i_first_hit     (or_first_hit),
+      .i_first_prio    (or_first_prio),
+      .i_first_rule_id (or_first_rule_id),
+      .i_first_action  (or_first_action),
+      .i_second_hit    (or_second_hit),
+      .i_second_prio   (or_second_prio),
+      .i_second_rule_id(or_second_rule_id),
+      .i_second_action (or_second_action)
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -221,16 +279,70 @@ module cla_fv_tb;
     cp_watch           = chance(5);
   endtask
 
+  // Mostly legal descriptors of one tree, with bad opcodes, ranges and
+  // live-generation tags now and then, each of which halts the ring
+  task automatic drive_halt();
+    hl_rst_n = ($urandom % 5000) != 0;
+    hl_ring_en = !chance(2);
+    hl_resume = chance(5);
+    hl_desc_valid = chance(offer_percent);
+    hl_desc_hdr = '0;
+    hl_desc_hdr.opcode = chance(3) ? opcode_e'(8'd10 + 8'($urandom % 4)) :
+        opcode_e'(8'd1 + 8'($urandom % 9));
+    hl_desc_hdr.gen = chance(50);
+    hl_desc_hdr.write_a = chance(70);
+    hl_desc_hdr.write_b = chance(50);
+    hl_desc_hdr.clear = chance(50);
+    hl_desc_hdr.table_sel = table_e'($urandom % 9);
+    hl_desc_hdr.stage = LEVEL_W'($urandom % 2);
+    hl_desc_hdr.index = chance(3) ? 16'hffff : 16'($urandom % 4);
+    hl_desc_hdr.rdbk_addr = {$urandom, $urandom & 32'hffff_fff0};
+    hl_desc_err = chance(1);
+    hl_desc_index = 16'($urandom);
+    hl_op_ready = chance(50);
+    hl_done_try = chance(30);
+    hl_done = '0;
+    hl_done.corrected = chance(5);
+    hl_cons_step = chance(drain_percent);
+    hl_awready = chance(60);
+    hl_wready = chance(60);
+    hl_bvalid_try = chance(50);
+    hl_bresp = chance(3) ? 2'b10 : 2'b00;
+  endtask
+
+  // Priorities and rule ids from a few values kept per phase, so that equal
+  // priorities and equal records come up often
+  logic [PRIO_W-1:0] order_pool[4];
+
+  task automatic drive_order();
+    or_first_hit = chance(85);
+    or_second_hit = chance(85);
+    or_first_prio = chance(50) ? order_pool[$urandom%4] : PRIO_W'($urandom);
+    or_second_prio = chance(40) ? or_first_prio : order_pool[$urandom%4];
+    or_first_rule_id = chance(50) ? order_pool[$urandom%4] : RULE_ID_W'($urandom);
+    or_second_rule_id = RULE_ID_W'($urandom);
+    if (chance(30)) or_second_rule_id = or_first_rule_id;
+    else if (chance(30)) or_second_rule_id = or_first_rule_id ^ (RULE_ID_W'(1) << ($urandom % 16));
+    or_first_action  = ACTION_IDX_W'($urandom);
+    or_second_action = ACTION_IDX_W'($urandom);
+  endtask
+
   // Events that show the properties were exercised
   int unsigned writes_sent;
   int unsigned writes_pergen;
   int unsigned scrubs_sent;
   int unsigned commits;
   int unsigned credits_out;
-  int unsigned watched_pops  [2];
+  int unsigned watched_pops[2];
   int unsigned cpl_retired;
   int unsigned cpl_restarts;
   int unsigned cpl_watched;
+  int unsigned halt_allocs;
+  int unsigned halt_restarts;
+  int unsigned halt_error_cycles;
+  int unsigned order_compares;
+  int unsigned order_rule_decided;
+  int unsigned order_equal;
 
   always @(posedge clk) begin
     if (u_interlock.rst_n && u_interlock.write_sent) writes_sent++;
@@ -246,6 +358,15 @@ module cla_fv_tb;
     if (u_cpl.rst_n && u_cpl.pair && u_cpl.pair_cpl && u_cpl.watching_r &&
         u_cpl.pair_ord == u_cpl.watch_n_r)
       cpl_watched++;
+    if (u_halt.rst_n && u_halt.alloc) halt_allocs++;
+    if (u_halt.rst_n && u_halt.restart_taken) halt_restarts++;
+    if (u_halt.rst_n && u_halt.err_state) halt_error_cycles++;
+    if (or_first_hit && or_second_hit) begin
+      order_compares++;
+      if (or_first_prio == or_second_prio && or_first_rule_id != or_second_rule_id)
+        order_rule_decided++;
+      if (or_first_prio == or_second_prio && or_first_rule_id == or_second_rule_id) order_equal++;
+    end
   end
 
   initial begin
@@ -258,18 +379,24 @@ module cla_fv_tb;
     cr_rst_n      = 1'b0;
     ff_rst_n      = '0;
     cp_rst_n      = 1'b0;
+    hl_rst_n      = 1'b0;
+    foreach (order_pool[i]) order_pool[i] = PRIO_W'($urandom);
+    drive_order();
     repeat (cycles) begin
       @(negedge clk);
       if (phase_cycles == 0) begin
         phase_cycles  = 200 + $urandom % 2000;
         offer_percent = $urandom % 101;
         drain_percent = $urandom % 101;
+        foreach (order_pool[i]) order_pool[i] = PRIO_W'($urandom);
       end
       phase_cycles--;
       drive_interlock();
       drive_credit();
       drive_fifos();
       drive_cpl();
+      drive_halt();
+      drive_order();
     end
 
     $display("writes %0d (per-generation %0d), scrubs %0d, commits %0d, credits out %0d",
@@ -278,9 +405,14 @@ module cla_fv_tb;
              watched_pops[1], result_fifo_depth(12, 8));
     $display("completions retired %0d, restarts %0d, watched completions written %0d", cpl_retired,
              cpl_restarts, cpl_watched);
+    $display("halt: reservations %0d, restarts after a write error %0d, cycles in error %0d",
+             halt_allocs, halt_restarts, halt_error_cycles);
+    $display("records compared %0d, equal priority %0d, equal records %0d", order_compares,
+             order_rule_decided, order_equal);
     if (writes_pergen == 0 || scrubs_sent == 0 || commits == 0 || credits_out == 0 ||
         watched_pops[0] == 0 || watched_pops[1] == 0 || cpl_retired == 0 || cpl_restarts == 0 ||
-        cpl_watched == 0) begin
+        cpl_watched == 0 || halt_allocs == 0 || halt_restarts == 0 || order_rule_decided == 0 ||
+        order_equal == 0) begin
       $error("the run did not reach every property");
     end
     $finish;

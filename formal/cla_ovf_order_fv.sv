@@ -2,6 +2,10 @@
 module cla_ovf_order_fv
   import cla_pkg::*;
 (
+    // Clocks the simulation form only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                    i_clk,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    i_first_hit,
     input logic [      PRIO_W-1:0] i_first_prio,
     input logic [   RULE_ID_W-1:0] i_first_rule_id,
@@ -59,9 +63,19 @@ module cla_ovf_order_fv
   );
   assign best = CANDIDATE_W'(u_ovf.best_of_2(first, second));
 
+`ifdef FORMAL
   always_comb begin
     f_first_wins : assert (first_wins == first_wins_plain);
     f_best : assert (best == best_plain);
   end
+`else
+  // Sampled on the clock, because the immediate form would also see the
+  // inputs half changed within a time step
+  a_first_wins :
+  assert property (@(posedge i_clk) first_wins == first_wins_plain);
+
+  a_best :
+  assert property (@(posedge i_clk) best == best_plain);
+`endif
 
 endmodule

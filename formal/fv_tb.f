@@ -5,9 +5,20 @@ rtl/pkg/cla_pkg.sv
 rtl/common/cla_ram_1r1w.sv
 rtl/common/cla_fifo.sv
 rtl/cla_gen.sv
+rtl/common/cla_ecc_enc.sv
+rtl/common/cla_ecc_syn.sv
+rtl/common/cla_ecc_fix.sv
+rtl/common/cla_delay.sv
+rtl/cla_rule_match.sv
+rtl/cla_ovf_syndrome.sv
+rtl/cla_ovf_entry.sv
+rtl/cla_ovf.sv
+rtl/cla_upd_exec.sv
 rtl/cla_upd_cpl.sv
 formal/cla_interlock_fv.sv
 formal/cla_credit_fv.sv
 formal/cla_fifo_fv.sv
 formal/cla_cpl_fv.sv
+formal/cla_cpl_halt_fv.sv
+formal/cla_ovf_order_fv.sv
 formal/cla_fv_tb.sv

@@ -26,6 +26,7 @@ PROPERTY_SETS = [
     ("fifo_depth5", "fifo.sby", "depth5"),
     ("fifo_depth4", "fifo.sby", "depth4"),
     ("cpl_reach", "cpl.sby", "reach"),
+    ("cpl_halt", "cpl.sby", "halt"),
     ("ovf_order", "ovf_order.sby", None),
 ]
 
@@ -139,7 +140,8 @@ def simulate(out, driver, timeout):
     if verdict != "pass":
         return False, f"{reason} (log {log})"
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
-              .splitlines() if line.startswith(("writes ", "watched ", "completions "))]
+              .splitlines() if line.startswith(("writes ", "watched ", "completions ", "halt: ",
+                                                          "records "))]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
