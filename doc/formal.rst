@@ -4,9 +4,13 @@ Formal proofs
 We prove three properties of the block with SymbiYosys at small sizes: the
 write interlock, the delivery of results in key order, one per key, and the
 order of the command engine's completions across write errors and restarts.
-Each proof runs the real RTL of ``cla_gen``, ``cla_fifo`` or ``cla_upd_cpl``
-inside a harness of ours in ``formal/``, and two further sets run the whole
-of ``cla_top`` to a small bound (see `Proofs on the whole block`_). The harness drives the design from free inputs through a
+Two smaller sets back them up: the executor's halt on a completion write
+error, which the completion proof takes as a rule of its environment, and
+the overflow bank's record compare, whose timing form must equal the plain
+one. Each proof runs the real RTL of ``cla_gen``, ``cla_fifo``,
+``cla_upd_cpl``, ``cla_upd_exec`` or ``cla_ovf`` inside a harness of ours in
+``formal/``, and two further sets run the whole of ``cla_top`` to a small
+bound (see `Proofs on the whole block`_). The harness drives the design from free inputs through a
 small legal environment, so a proof holds for every input sequence that
 environment allows, resets at any time included. ``make formal`` runs every
 property set and prints one ``PASS`` or ``FAIL`` line per set. A proof that
@@ -30,12 +34,14 @@ The ``interlock`` and ``credit`` sets use the smallest build: one tree,
 result FIFO and the credits are 64 deep and five table units share the access
 bus. The ``fifo`` sets take ``cla_fifo`` alone at a small depth. The ``cpl``
 sets take ``cla_upd_cpl`` alone with 2 and 4 kept completions (4 is the
-engine's own size) and a completion ring of 2 to 7 slots.
+engine's own size) and a completion ring of 2 to 7 slots, and ``cpl_halt``
+takes ``cla_upd_exec`` and ``cla_upd_cpl`` together with 4 kept completions
+and a ring of 5 slots.
 
 =================  ======================================  ==================  ==============
 Set                Properties                              Engine              Result
 =================  ======================================  ==================  ==============
-``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 340 s
+``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 167 s
                    lookup of the other generation is in
                    flight. No write of generation ``g``
                    storage is dispatched while a lookup
@@ -44,18 +50,18 @@ Set                Properties                              Engine              R
                    equals the lookups of ``g`` in flight.
                    Also every ``FORMAL`` property of
                    ``cla_gen`` itself.
-``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 56 s
+``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 12 s
                    plus keys in the search plus FIFO       depth 4 (yices)
                    words always equal the FIFO depth.
-``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 10 s
+``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 3 s
                    order, each once. The count matches
                    the handshakes, the output is valid
                    whenever a word is held, and the input
                    is ready whenever there is room.
-``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 17 s
+``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 5 s
                    power of two
-``fifo_depth8``    As above                                ``abc pdr``         Proved, 46 s
-``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 112 s
+``fifo_depth8``    As above                                ``abc pdr``         Proved, 12 s
+``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 14 s
                    slots in reservation order, each with   cycles (``abc
                    its own descriptor index, and after a   bmc3``)
                    restart again from the oldest kept
@@ -68,26 +74,34 @@ Set                Properties                              Engine              R
                    completion starts within two idle
                    cycles, and no reservation is made
                    in the cycle of a restart (against a
-                   model of the executor's halt, not
-                   ``cla_upd_exec`` itself).
-``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 104 s
+                   model of the executor's halt, which
+                   ``cpl_halt`` proves on
+                   ``cla_upd_exec``).
+``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 15 s
                                                            cycles (``abc
                                                            bmc3``)
-``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 14 s
+``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 4 s
                    error and a restart retires within 14
                    cycles, so the bounded sets reach that
                    case
-``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 16 s
+``cpl_halt``       While ``cla_upd_cpl`` holds a write     k-induction         Proved, 30 s
+                   error, ``cla_upd_exec`` is halted and   (yices), base
+                   reserves no completion, so none is      case 16 cycles
+                   reserved in the cycle of a restart
+``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 8 s
                    (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
                    ``cla_ovf``) equals the plain compare
                    of ``{!hit, prio, rule_id}`` for every
                    pair of records, the first record
-                   winning a tie
+                   winning a tie. The simulation runs
+                   the same compare on random records.
 =================  ======================================  ==================  ==============
 
-The times are those of one ``make formal`` run with ``JOBS=4`` on an
-eight-core machine under a load average of 20 to 30, which took 342 seconds
-in all, the ``interlock`` set being the longest. Since the counter-read
+The times are those of one ``make formal`` run with ``JOBS=2`` on six
+cores of an eight-core machine under a load average of 15 to 20, which took
+about 245 seconds in all, the ``interlock`` set being the longest. An
+earlier run with ``JOBS=4`` under a heavier load took 340 seconds for the
+``interlock`` set and over 100 seconds for each bounded ``cpl`` set. Since the counter-read
 passing path was added to ``cla_gen``, k-induction of the ``interlock`` set
 no longer closes: the induction step fails on ``cla_gen``'s own
 ``f_emit_one`` from a state that reset cannot reach, so ``abc pdr`` gives the
@@ -98,11 +112,15 @@ proved by hand at depth 16 in about three minutes, which is too long for
 every run, and at depth 64 the proof had no answer after about five minutes,
 so it was stopped.
 
-The simulation of the SVA forms passed with 11,935 writes (7,887 of them to
-per-generation storage), 37,902 scrubs, 5,249 commits, 37,103 cycles with
-no credit left, 2,938 and 1,763 watched words leaving the FIFOs of depth 5
-and 128, and 24,834 completions retired across 885 restarts, with 1,141
-completions of a watched descriptor written.
+The simulation of the SVA forms passed with 11,143 writes (7,473 of them to
+per-generation storage), 37,984 scrubs, 4,944 commits, 43,399 cycles with
+no credit left, 2,832 and 1,403 watched words leaving the FIFOs of depth 5
+and 128, and 18,470 completions retired across 673 restarts, with 953
+completions of a watched descriptor written. In the halt harness the
+executor reserved 13,454 completions and the unit took 470 restarts after a
+write error, and 144,518 pairs of hit records were compared, 48,160 of them
+with equal priorities and different rule ids and 20,400 equal in both. The
+run fails when any of these counts is zero.
 
 What each proof covers
 ----------------------
@@ -147,7 +165,8 @@ each burst once its address and last beat are in, OKAY or SLVERR at
 random. A restart comes whenever the unit holds an error and is quiet, as
 ``RESUME`` gives it. The engine reserves nothing while it is halted on a
 write error, and the harness keeps that rule too, because the unit would
-drop a reservation made in the very cycle of a restart. Readback blocks are
+drop a reservation made in the very cycle of a restart. The ``cpl_halt``
+set proves the rule on the real executor. Readback blocks are
 placed above bit 63 and completions below it, so every address on the bus
 tells which one it is. The harness numbers the descriptors in reservation
 order and follows the next completion to be sent, the completions
@@ -164,6 +183,36 @@ grow about twice as long with every cycle of depth, and neither k-induction
 nor ``abc pdr`` had finished after several minutes, so an unbounded proof
 would need helper invariants on the unit's pointers that we have not
 written. The simulation runs the same properties for 200,000 cycles.
+
+**Engine halt.** A restart sets the completion unit's count of unsent
+entries from the kept entries alone, so a completion reserved in that very
+cycle would never be written, ``CPL_PROD`` would stop at it and the ring
+would hang. The ``cpl_halt`` harness connects ``cla_upd_exec`` and
+``cla_upd_cpl`` as ``cla_upd`` does and drives the rest from free inputs:
+descriptor headers of any kind (bad opcodes, ranges and generation tags
+included), fetch errors, ``RESUME``, the hand-over of ops, op results for
+the waiting reservations, and an AXI slave that answers OKAY or SLVERR
+once a burst's address and last beat are in. The proof shows that the
+executor is halted whenever the unit holds a write error, so it reserves
+nothing then and nothing in the cycle of the restart that clears the error.
+The executor halts in the very cycle the unit reports the error, and the
+restart clears both at the same edge, so the property is inductive on its
+own and k-induction closes at once. The base case still runs 16 cycles,
+which is deep enough for a broken halt to show as a trace (at step 8)
+rather than as no answer. The unit's own concurrent assertion
+``a_no_alloc_at_restart`` checks the same rule in every command-engine
+test.
+
+**Overflow record compare.** For timing, ``cla_ovf`` compares the
+``{prio, rule_id}`` order of two records as two 16-bit halves, each through
+a parallel-prefix greater-than, and joins the hit flags last.
+``cla_ovf_order_fv`` calls the bank's own ``first_wins`` and ``best_of_2``
+through an instance of ``cla_ovf`` and compares them with the plain compare
+of ``{!hit, prio, rule_id}``, the first record winning a tie. The harness
+has no state, so k-induction at depth 1 covers every pair of records, with
+every value of the two 16-bit fields. The simulation draws the priorities and rule
+ids from four values per phase, or one bit away from the other record's,
+so equal priorities and equal records come up often.
 
 Together these give in-order delivery for the path from ``cla_gen`` to the
 result port: the search keeps key order by construction, the FIFO keeps it,
@@ -328,10 +377,17 @@ head buffer (``<=`` for ``<``)
 back (mutant m018)                         in ``cpl_entries4``, trace of 11 steps
 ``cla_upd_cpl`` steps its queue of          ``f_progress`` fails in
 waiting entries back (mutant m016)         ``cpl_entries4``, trace of 13 steps
+``cla_upd_exec`` executes while halted     ``f_no_alloc_in_error`` fails in
+(``!halted_r`` left out of ``run``)        ``cpl_halt`` at step 8
+``cla_upd_exec`` does not halt on the      ``f_halted_in_error`` and
+completion unit's write error              ``f_no_alloc_in_error`` fail in
+                                           ``cpl_halt`` at step 8
+``cla_ovf``'s greater-than drops the       ``f_first_wins`` and ``f_best`` fail in
+equal term of its prefix step              ``ovf_order``
 =========================================  =======================================
 
-The first, fourth and fifth faults also make the simulation of the SVA
-forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+The first, fourth, fifth, seventh and eighth faults also make the
+simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
 the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:
