@@ -528,4 +528,9 @@ module cla_upd_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && err_r |-> !i_alloc);
 `endif
 
+`ifdef FORMAL
+  f_no_alloc_at_restart :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_restart && err_r && i_alloc));
+`endif
+
 endmodule
