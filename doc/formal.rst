@@ -199,9 +199,10 @@ The executor halts in the very cycle the unit reports the error, and the
 restart clears both at the same edge, so the property is inductive on its
 own and k-induction closes at once. The base case still runs 16 cycles,
 which is deep enough for a broken halt to show as a trace (at step 8)
-rather than as no answer. The unit's own concurrent assertion
-``a_no_alloc_at_restart`` checks the same rule in every command-engine
-test.
+rather than as no answer. ``cla_upd_cpl`` states the rule itself too, as
+``f_no_alloc_at_restart`` for the proofs, which all three ``cpl`` sets and
+``cpl_halt`` check, and as the concurrent ``a_no_alloc_at_restart``, which
+every command-engine test checks.
 
 **Overflow record compare.** For timing, ``cla_ovf`` compares the
 ``{prio, rule_id}`` order of two records as two 16-bit halves, each through
