@@ -200,9 +200,9 @@ restart clears both at the same edge, so the property is inductive on its
 own and k-induction closes at once. The base case still runs 16 cycles,
 which is deep enough for a broken halt to show as a trace (at step 8)
 rather than as no answer. ``cla_upd_cpl`` states the rule itself too, as
-``f_no_alloc_at_restart`` for the proofs, which the two bounded ``cpl`` sets and
-``cpl_halt`` check, and as the concurrent ``a_no_alloc_at_restart``, which
-every command-engine test checks.
+``f_no_alloc_at_restart`` for the proofs, which the two bounded ``cpl``
+sets and ``cpl_halt`` check, and as the concurrent
+``a_no_alloc_at_restart``, which every command-engine test checks.
 
 **Overflow record compare.** For timing, ``cla_ovf`` compares the
 ``{prio, rule_id}`` order of two records as two 16-bit halves, each through
