@@ -189,6 +189,36 @@ the generation). It then checks that a generation that does not see the
 broken entry is unaffected, rewrites ``B``, and injects a double-bit error
 into one visibility bit of ``B``, which must count as set.
 
+Tree and overflow bank unit tests
+---------------------------------
+
+``tree_malformed`` builds random trees in which one kind of malformed word
+from the list in :doc:`interface` (section "Malformed tables") is placed in
+40% of the words where it can go, one kind per round, and then runs a round
+with every kind at 8%. A random tree seldom leads a walk to the last level
+of a deep build, so the test then places a tree that does: root 0 names node
+0 of level 0, whose eight children are internal nodes 0 to 7 of the last
+level, each of them with eight internal children, and root 1 names one of
+those last-level nodes directly. Every one of the 200 lookups that follow
+must end on an internal child at the last level, on every build. The test
+fails unless every malformed kind was met by at least three lookups.
+
+The overflow bank's unit tests draw priorities and rule ids over their whole
+16-bit range. Half of the draws take a value from a pool of eight earlier
+values, and the others a new one (0, 0xffff, an earlier value with one bit
+flipped, or any value), so that equal priorities, equal records and
+compares decided by a single bit keep turning up. ``ovf_ties`` adds
+directed rounds of two entries that every key matches: equal records across
+pairs, quads and the whole bank, equal priorities decided by the rule id in
+both entry orders, a lower priority in the higher entry, the same with only
+the top bits different, and twelve rounds of random values with the second
+equal to the first or one bit away. It ends with 64 entry writes (as many
+as the bank has, if fewer) whose priorities and rule ids come from pools of
+two values, nine draws in ten, under random traffic. It fails unless a
+lookup met a tie, one was decided by the rule id at equal priority, and
+compares were decided in the upper byte of both halves of
+``{prio, rule_id}``.
+
 Coverage
 --------
 
@@ -212,8 +242,9 @@ Not covered yet
 
 * The formal proofs (``make formal``, see :doc:`formal`) cover the write
   interlock of ``cla_gen``, the order of the credit loop and the result
-  FIFO, and the order of the command engine's completions (the last to a
-  bound of 13 or 14 cycles). ``make formal-top`` checks result order and
+  FIFO, the order of the command engine's completions (to a bound of 13 or
+  14 cycles), the executor's halt while a completion write error is held,
+  and the overflow bank's record compare. ``make formal-top`` checks result order and
   the generation write rule on the whole of ``cla_top`` of the smallest
   build, to bounds of 40 and 22 cycles, short of the latency plus the FIFO
   depth. Beyond those bounds the order of the tree, bucket and resolver
