@@ -203,6 +203,22 @@ those last-level nodes directly. Every one of the 200 lookups that follow
 must end on an internal child at the last level, on every build. The test
 fails unless every malformed kind was met by at least three lookups.
 
+The last-level lookups of ``tree_malformed`` in its round of that kind and
+in the whole test, from ``make test TESTS=unit:tree`` with the build's
+parameters (the corner builds of the Makefile's ``release`` target):
+
+==============================================  ==========  =====
+Build                                           Own round   Total
+==============================================  ==========  =====
+Default                                         60          260
+One tree, 20 levels, 16 stages                  47          247
+``min``, one tree, 4 levels, 2 stages, no bank  126         326
+``ipv6``, eight trees, 20 levels, 16 stages     0           200
+==============================================  ==========  =====
+
+On the largest build the random rounds did not reach the last level, and the
+placed tree alone meets the cover point.
+
 The overflow bank's unit tests draw priorities and rule ids over their whole
 16-bit range. Half of the draws take a value from a pool of eight earlier
 values, and the others a new one (0, 0xffff, an earlier value with one bit
