@@ -41,7 +41,7 @@ and a ring of 5 slots.
 =================  ======================================  ==================  ==============
 Set                Properties                              Engine              Result
 =================  ======================================  ==================  ==============
-``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 167 s
+``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 386 s
                    lookup of the other generation is in
                    flight. No write of generation ``g``
                    storage is dispatched while a lookup
@@ -50,18 +50,18 @@ Set                Properties                              Engine              R
                    equals the lookups of ``g`` in flight.
                    Also every ``FORMAL`` property of
                    ``cla_gen`` itself.
-``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 12 s
+``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 43 s
                    plus keys in the search plus FIFO       depth 4 (yices)
                    words always equal the FIFO depth.
-``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 3 s
+``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 6 s
                    order, each once. The count matches
                    the handshakes, the output is valid
                    whenever a word is held, and the input
                    is ready whenever there is room.
-``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 5 s
+``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 6 s
                    power of two
-``fifo_depth8``    As above                                ``abc pdr``         Proved, 12 s
-``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 14 s
+``fifo_depth8``    As above                                ``abc pdr``         Proved, 17 s
+``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 36 s
                    slots in reservation order, each with   cycles (``abc
                    its own descriptor index, and after a   bmc3``)
                    restart again from the oldest kept
@@ -77,18 +77,18 @@ Set                Properties                              Engine              R
                    model of the executor's halt, which
                    ``cpl_halt`` proves on
                    ``cla_upd_exec``).
-``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 15 s
+``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 32 s
                                                            cycles (``abc
                                                            bmc3``)
-``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 4 s
+``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 8 s
                    error and a restart retires within 14
                    cycles, so the bounded sets reach that
                    case
-``cpl_halt``       While ``cla_upd_cpl`` holds a write     k-induction         Proved, 30 s
+``cpl_halt``       While ``cla_upd_cpl`` holds a write     k-induction         Proved, 98 s
                    error, ``cla_upd_exec`` is halted and   (yices), base
                    reserves no completion, so none is      case 16 cycles
                    reserved in the cycle of a restart
-``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 8 s
+``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 18 s
                    (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
                    ``cla_ovf``) equals the plain compare
                    of ``{!hit, prio, rule_id}`` for every
@@ -98,11 +98,12 @@ Set                Properties                              Engine              R
 =================  ======================================  ==================  ==============
 
 The times are those of one ``make formal`` run with ``JOBS=2`` on six
-cores of an eight-core machine under a load average of 15 to 20, which took
-about 245 seconds in all, the ``interlock`` set being the longest. An
-earlier run with ``JOBS=4`` under a heavier load took 340 seconds for the
-``interlock`` set and over 100 seconds for each bounded ``cpl`` set. Since the counter-read
-passing path was added to ``cla_gen``, k-induction of the ``interlock`` set
+cores of an eight-core machine under a load average of 21 to 23, which took
+419 seconds in all, the ``interlock`` set being the longest. The times
+vary with the load by a factor of two or more: an earlier run under a load
+average of 15 to 20 took 245 seconds, and one with ``JOBS=4`` under a load
+of 20 to 30 took over 100 seconds for each bounded ``cpl`` set. Since the
+counter-read passing path was added to ``cla_gen``, k-induction of the ``interlock`` set
 no longer closes: the induction step fails on ``cla_gen``'s own
 ``f_emit_one`` from a state that reset cannot reach, so ``abc pdr`` gives the
 proof. The k-induction engine still runs beside it, and since a failed
