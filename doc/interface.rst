@@ -772,16 +772,14 @@ Offset    Name                 Type  Reset                   Fields
 
 ``RC`` registers are read-only counters that a write of any value clears; a
 write to either half of a 64-bit count clears all of it, and an event in the
-cycle of the clear still counts. A read of a ``_LO`` half latches the
-``_HI`` half, which a later read of ``_HI`` returns. ``BUSY`` is set while
+cycle of the clear still counts. The exact cycles of the lookup, hit and miss
+counts are given in `Event counts`_. ``BUSY`` is set while
 work is held anywhere in the engine or the ring runs with ``CMD_CONS`` not
 equal to ``CMD_PROD``. After a halt, ``BUSY`` stays set only while
 completion or readback writes wait for their responses or descriptor fetches
 already issued are still returning, so a ``STATUS`` read that shows
 ``HALTED`` with none of these outstanding shows ``BUSY`` clear.
 ``SAVED_CPL`` reads zero while no completion is kept.
-The lookup, hit and miss counts count results as they are formed, before the
-result FIFO, so they may run ahead of the result port by the FIFO's content.
 ``INT_STATUS.LOG`` is set whenever an entry enters the error log.
 ``ECC_CORR_T`` and ``ECC_UNCORR_T`` count every report of a word, whether a
 lookup, a readback or a scrub made it; a lookup reports at most one word (see
@@ -797,6 +795,44 @@ check bits, so a one-bit word (an overflow visibility bit) has its data bit
 and its first check bit flipped by a double injection. A ``CTR_RD`` writes
 both copies of its pair this way. A write of 3 is stored as 0. ``TBL_RD``,
 ``NOP`` and ``COMMIT`` leave the register armed.
+
+Event counts
+~~~~~~~~~~~~
+
+``LOOKUP_CNT`` counts every result, ``HIT_CNT`` the results with ``match``
+set and ``MISS_CNT`` those with ``match`` clear, error results included.
+Each is 64 bits wide, carries from ``_LO`` into ``_HI`` and wraps to zero
+after 2^64 - 1. A result is counted as it is formed, ahead of the result
+FIFO: the result of a key accepted at edge ``c`` is counted at edge
+``c + LATENCY - 1``, whether or not the consumer is ready. With the FIFO
+empty this is the edge before the one at which the result can first be taken
+at the result port. While the consumer holds results back, the counts run
+ahead of the port by the FIFO's content.
+
+A register access acts on a count at the edge after its handshake. A write
+is taken at an edge at which ``o_csr_awready`` and ``o_csr_wready`` are high
+(they are always high together). A write to the ``_LO`` or ``_HI`` half of a
+count, with any data and any strobes, taken at edge ``w`` clears the whole
+count at edge ``w + 1``, which is also the edge that raises
+``o_csr_bvalid``:
+
+* every result counted at edge ``w`` or earlier is cleared;
+* a result counted at edge ``w + 1`` is kept (the count is 1 after that edge);
+* the latched high half (below) is set to zero.
+
+A read of ``_LO`` taken at edge ``r`` (``o_csr_arready`` high) returns the
+low half of the count as it stands after edge ``r``, which includes every
+result counted at edge ``r`` or earlier. At edge ``r + 1`` it latches the
+high half of that same value, and every later read of ``_HI`` returns the
+latched half until the next ``_LO`` read or clear. When a ``_LO`` read and a
+clear of the same count are taken at the same edge, the read returns the
+value before the clear and its latch wins, so the two halves read belong
+together.
+
+For example, with ``LATENCY = 64`` a key accepted at edge 100 is counted at
+edge 163. A clear written at edge 162 keeps it (the count reads 1 if no
+other result came), a clear written at edge 163 removes it, and a ``_LO`` read
+taken at edge 163 includes it.
 
 Error log
 ~~~~~~~~~
@@ -1020,4 +1056,9 @@ Two hits on one counter                       Both count, in the copy of each ke
                                               or in the counter after the read; keys in flight
                                               during the read may fall on either side.
 Error log full and new entry                  The entry is dropped and ``OVERFLOW`` set.
+Clear of a lookup, hit or miss count and a    The result is kept when it is counted at the
+result counted near it                        edge after the write's handshake, see
+                                              `Event counts`_.
+``_LO`` read and clear of one count at one    The read returns the value before the clear and
+edge                                          latches its high half.
 ============================================  ================================================
