@@ -633,13 +633,14 @@ module cla_csr
         miss_count_r <= count_up(miss_count_r);
       end
 
-      // A read of the low half latches the high half
-      if (read_reg && read_word_r == A_LOOKUP_CNT_LO) lookup_hi_r <= lookup_count_r[63:32];
-      if (read_reg && read_word_r == A_HIT_CNT_LO) hit_hi_r <= hit_count_r[63:32];
-      if (read_reg && read_word_r == A_MISS_CNT_LO) miss_hi_r <= miss_count_r[63:32];
+      // A read of the low half latches the high half. The latch wins over a
+      // clear in the same cycle, because the read returns the value before it.
       if (clear_lookup) lookup_hi_r <= '0;
       if (clear_hit) hit_hi_r <= '0;
       if (clear_miss) miss_hi_r <= '0;
+      if (read_reg && read_word_r == A_LOOKUP_CNT_LO) lookup_hi_r <= lookup_count_r[63:32];
+      if (read_reg && read_word_r == A_HIT_CNT_LO) hit_hi_r <= hit_count_r[63:32];
+      if (read_reg && read_word_r == A_MISS_CNT_LO) miss_hi_r <= miss_count_r[63:32];
     end
   end
 
