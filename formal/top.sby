@@ -70,6 +70,7 @@ cla_ram_1r1w_flops.sv
 cla_upd_free.sv
 ../rtl/cla_csr_count.sv
 ../rtl/cla_csr_log.sv
+../rtl/cla_csr_events.sv
 ../rtl/cla_csr.sv
 ../rtl/cla_ecc.sv
 ../rtl/cla_top.sv
@@ -110,6 +111,7 @@ cla_upd_cpl.sv
 cla_upd.sv
 cla_csr_count.sv
 cla_csr_log.sv
+cla_csr_events.sv
 cla_csr.sv
 cla_ecc.sv
 cla_top.sv
@@ -147,6 +149,7 @@ cla_ctr.sv
 cla_upd_free.sv
 cla_csr_count.sv
 cla_csr_log.sv
+cla_csr_events.sv
 cla_csr.sv
 cla_ecc.sv
 cla_top.sv

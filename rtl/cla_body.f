@@ -28,6 +28,7 @@ rtl/cla_upd_cpl.sv
 rtl/cla_upd.sv
 rtl/cla_csr_count.sv
 rtl/cla_csr_log.sv
+rtl/cla_csr_events.sv
 rtl/cla_csr.sv
 rtl/cla_ecc.sv
 rtl/cla_top.sv

@@ -169,7 +169,8 @@ module cla_csr
   localparam int unsigned LOG_CORR_LIMIT = 8;
   localparam int unsigned DIRECT_WORDS = 32'(A_SCRUB_POS) + 1;
   localparam int unsigned TABLE_WORDS = 2 * NUM_TABLES;
-  localparam int unsigned EVENT_SOURCES = 3;
+  localparam int unsigned DIRECT_EVENT_WORDS = 9;
+  localparam int unsigned EVENT_WORDS = DIRECT_EVENT_WORDS + TABLE_WORDS;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -223,7 +224,7 @@ module cla_csr
   logic       [             3:0] write_strobe_r;
   logic                          read_pending_r;
   logic                          read_ok_r;
-  logic       [      WORD_W-1:0] read_word_r;
+  logic       [             5:0] read_field_r;
   logic                          read_log_r;
   logic       [DIRECT_WORDS-1:0] read_direct_r;
   logic       [ TABLE_WORDS-1:0] read_table_r;
@@ -253,25 +254,12 @@ module cla_csr
   logic                          scrub_enable_r;
   logic       [            15:0] scrub_interval_r;
 
-  // Counters
-  logic       [            31:0] corr_count;
-  logic       [            31:0] uncorr_count;
-  logic       [            63:0] lookup_count_r;
-  logic       [            63:0] hit_count_r;
-  logic       [            63:0] miss_count_r;
-  logic       [            31:0] lookup_hi_r;
-  logic       [            31:0] hit_hi_r;
-  logic       [            31:0] miss_hi_r;
-  logic       [             1:0] corr_events;
-  logic       [             1:0] uncorr_events;
-  logic       [             1:0] corr_events_r;
-  logic       [             1:0] uncorr_events_r;
-  logic       [            31:0] scrub_pass;
-  ecc_event_t                    table_events       [EVENT_SOURCES];
-  logic                          scrub_corr_r;
-  logic                          scrub_uncorr_r;
-  logic       [            31:0] table_corr         [   NUM_TABLES];
-  logic       [            31:0] table_uncorr       [   NUM_TABLES];
+  // Event counts
+  logic       [ EVENT_WORDS-1:0] event_clear;
+  logic       [ EVENT_WORDS-1:0] event_select;
+  logic       [            31:0] event_data;
+  logic                          event_corr;
+  logic                          event_uncorr;
 
   // Error log
   logic                          log_overflow;
@@ -317,7 +305,7 @@ module cla_csr
     end
     if (read) begin
       read_ok_r <= read_ok;
-      read_word_r <= read_word;
+      read_field_r <= read_word[5:0];
       read_log_r <= read_ok && read_word == A_ERR_LOG_HI;
       read_direct_r <= 32'(read_word) < DIRECT_WORDS ? DIRECT_WORDS'(1) << read_word : '0;
       read_table_r <= read_word >= A_ECC_T_FIRST && read_word <= A_ECC_T_LAST ?
@@ -402,16 +390,7 @@ module cla_csr
         A_ERR_LOG_STATUS: value = {log_overflow, 26'd0, log_count};
         A_ERR_LOG_LO:     value = log_valid ? log_data[31:0] : '0;
         A_ERR_LOG_HI:     value = log_valid ? log_data[63:32] : '0;
-        A_ECC_CORR_CNT:   value = corr_count;
-        A_ECC_UNCORR_CNT: value = uncorr_count;
-        A_LOOKUP_CNT_LO:  value = lookup_count_r[31:0];
-        A_LOOKUP_CNT_HI:  value = lookup_hi_r;
-        A_HIT_CNT_LO:     value = hit_count_r[31:0];
-        A_HIT_CNT_HI:     value = hit_hi_r;
-        A_MISS_CNT_LO:    value = miss_count_r[31:0];
-        A_MISS_CNT_HI:    value = miss_hi_r;
         A_SCRUB_CTRL:     value = {scrub_interval_r, 15'd0, scrub_enable_r};
-        A_SCRUB_PASS:     value = scrub_pass;
         A_SCRUB_POS:      value = i_scrub_position;
         default: begin
           if (WORD_W'(w) >= A_SAVED_CPL0 && WORD_W'(w) <= A_SAVED_CPL3) begin
@@ -422,60 +401,25 @@ module cla_csr
       read_data = read_data | ({32{read_direct_r[w]}} & value);
     end
 
-    for (int k = 0; k < NUM_TABLES; k++) begin
-      read_data = read_data | ({32{read_table_r[2*k]}} & table_corr[k]) |
-          ({32{read_table_r[2*k+1]}} & table_uncorr[k]);
-    end
+    read_data = read_data | event_data;
 
     if (read_profile_r) begin
       read_data = read_data | {
         8'd0,
-        profile_r[read_word_r[5:3]][read_word_r[2:0]].width,
+        profile_r[read_field_r[5:3]][read_field_r[2:0]].width,
         7'd0,
-        profile_r[read_word_r[5:3]][read_word_r[2:0]].offset
+        profile_r[read_field_r[5:3]][read_field_r[2:0]].offset
       };
     end
   end
 
-  // Interrupt sources. The ECC events arrive late from the engine and the
-  // resolver, so they are counted one cycle after they happen.
-  assign corr_events   = 2'(i_stat_corr) + 2'(i_read_corr);
-  assign uncorr_events = 2'(i_stat_uncorr) + 2'(i_read_uncorr);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corr_events_r   <= '0;
-      uncorr_events_r <= '0;
-    end else begin
-      corr_events_r   <= corr_events;
-      uncorr_events_r <= uncorr_events;
-    end
-  end
-
-  // Per-table events of lookups, readbacks and scrubs, counted one cycle late
-  // like the others. Each table decodes its adds before the register.
-  assign table_events[0] = i_event_lookup;
-  assign table_events[1] = i_event_read;
-  assign table_events[2] = i_event_scrub;
-
-  // Scrubs raise the ECC interrupts too, though only lookups and reads count
-  // in ECC_CORR_CNT and ECC_UNCORR_CNT
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_corr_r   <= 1'b0;
-      scrub_uncorr_r <= 1'b0;
-    end else begin
-      scrub_corr_r   <= i_event_scrub.valid && !i_event_scrub.uncorrectable;
-      scrub_uncorr_r <= i_event_scrub.valid && i_event_scrub.uncorrectable;
-    end
-  end
-
+  // Interrupt sources
   always_comb begin
     int_set                 = '0;
     int_set[INT_HALT]       = i_halt;
     int_set[INT_CPL]        = i_cpl_prod_inc;
-    int_set[INT_ECC_CORR]   = corr_events_r != '0 || scrub_corr_r;
-    int_set[INT_ECC_UNCORR] = uncorr_events_r != '0 || scrub_uncorr_r;
+    int_set[INT_ECC_CORR]   = event_corr;
+    int_set[INT_ECC_UNCORR] = event_uncorr;
     int_set[INT_LOG_OVF]    = log_drop;
     int_set[INT_CLEAR_DONE] = i_clear_done && !clear_done_r;
     int_set[INT_LOG]        = log_enter;
@@ -583,151 +527,58 @@ module cla_csr
     end
   end
 
-  // Counters, cleared by any write; events of the clearing cycle still count
+  // Event counts
   //
-  // A 64-bit count steps in two halves, so neither carry chain is longer
-  // than 32 bits, and the late event only selects the stepped value.
-  function automatic logic [63:0] count_up(input logic [63:0] count);
-    logic [31:0] high;
-    high = &count[31:0] ? count[63:32] + 32'd1 : count[63:32];
-    return {high, count[31:0] + 32'd1};
+  // Words of the count module in register map order: ECC_CORR_CNT to
+  // MISS_CNT_HI, SCRUB_PASS, then the per-table counts. Any write clears.
+  function automatic logic [WORD_W-1:0] event_word(input int unsigned w);
+    logic [WORD_W-1:0] word;
+    case (w)
+      0: word = A_ECC_CORR_CNT;
+      1: word = A_ECC_UNCORR_CNT;
+      2: word = A_LOOKUP_CNT_LO;
+      3: word = A_LOOKUP_CNT_HI;
+      4: word = A_HIT_CNT_LO;
+      5: word = A_HIT_CNT_HI;
+      6: word = A_MISS_CNT_LO;
+      7: word = A_MISS_CNT_HI;
+      8: word = A_SCRUB_PASS;
+      default: word = A_ECC_T_FIRST + WORD_W'(w - DIRECT_EVENT_WORDS);
+    endcase
+    return word;
   endfunction
 
-  logic clear_corr;
-  logic clear_uncorr;
-  logic clear_lookup;
-  logic clear_hit;
-  logic clear_miss;
-  logic clear_pass;
-
-  assign clear_corr   = write_reg && write_word_r == A_ECC_CORR_CNT;
-  assign clear_uncorr = write_reg && write_word_r == A_ECC_UNCORR_CNT;
-  assign clear_lookup = write_reg && write_word_r inside {A_LOOKUP_CNT_LO, A_LOOKUP_CNT_HI};
-  assign clear_hit    = write_reg && write_word_r inside {A_HIT_CNT_LO, A_HIT_CNT_HI};
-  assign clear_miss   = write_reg && write_word_r inside {A_MISS_CNT_LO, A_MISS_CNT_HI};
-  assign clear_pass   = write_reg && write_word_r == A_SCRUB_PASS;
-
-  // The clear selects after the add, to keep the late select out of the carry chain
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lookup_count_r <= '0;
-      hit_count_r    <= '0;
-      miss_count_r   <= '0;
-      lookup_hi_r    <= '0;
-      hit_hi_r       <= '0;
-      miss_hi_r      <= '0;
-    end else begin
-      if (clear_lookup) begin
-        lookup_count_r <= 64'(i_stat_lookup);
-      end else if (i_stat_lookup) begin
-        lookup_count_r <= count_up(lookup_count_r);
-      end
-      if (clear_hit) begin
-        hit_count_r <= 64'(i_stat_hit);
-      end else if (i_stat_hit) begin
-        hit_count_r <= count_up(hit_count_r);
-      end
-      if (clear_miss) begin
-        miss_count_r <= 64'(i_stat_miss);
-      end else if (i_stat_miss) begin
-        miss_count_r <= count_up(miss_count_r);
-      end
-
-      // A read of the low half latches the high half. The latch wins over a
-      // clear in the same cycle, because the read returns the value before it.
-      if (clear_lookup) lookup_hi_r <= '0;
-      if (clear_hit) hit_hi_r <= '0;
-      if (clear_miss) miss_hi_r <= '0;
-      if (read_reg && read_word_r == A_LOOKUP_CNT_LO) lookup_hi_r <= lookup_count_r[63:32];
-      if (read_reg && read_word_r == A_HIT_CNT_LO) hit_hi_r <= hit_count_r[63:32];
-      if (read_reg && read_word_r == A_MISS_CNT_LO) miss_hi_r <= miss_count_r[63:32];
+  always_comb begin
+    for (int unsigned w = 0; w < EVENT_WORDS; w++) begin
+      event_clear[w] = write_reg && write_word_r == event_word(w);
     end
+    for (int unsigned w = 0; w < DIRECT_EVENT_WORDS; w++) begin
+      event_select[w] = read_direct_r[32'(event_word(w))];
+    end
+    event_select[EVENT_WORDS-1:DIRECT_EVENT_WORDS] = read_table_r;
   end
 
-  // Saturating counts
-  cla_csr_count #(
-      .ADD_W(2)
-  ) u_corr_count (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(clear_corr),
-      .i_add  (corr_events_r),
-      .o_count(corr_count)
+  cla_csr_events u_events (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stat_lookup (i_stat_lookup),
+      .i_stat_hit    (i_stat_hit),
+      .i_stat_miss   (i_stat_miss),
+      .i_stat_corr   (i_stat_corr),
+      .i_stat_uncorr (i_stat_uncorr),
+      .i_read_corr   (i_read_corr),
+      .i_read_uncorr (i_read_uncorr),
+      .i_event_lookup(i_event_lookup),
+      .i_event_read  (i_event_read),
+      .i_event_scrub (i_event_scrub),
+      .i_scrub_pass  (i_scrub_pass),
+      .i_clear       (event_clear),
+      .i_read        (read_reg),
+      .i_read_select (event_select),
+      .o_read_data   (event_data),
+      .o_corr        (event_corr),
+      .o_uncorr      (event_uncorr)
   );
-
-  cla_csr_count #(
-      .ADD_W(2)
-  ) u_uncorr_count (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(clear_uncorr),
-      .i_add  (uncorr_events_r),
-      .o_count(uncorr_count)
-  );
-
-  cla_csr_count #(
-      .ADD_W(1)
-  ) u_pass_count (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(clear_pass),
-      .i_add  (i_scrub_pass),
-      .o_count(scrub_pass)
-  );
-
-  // Per-table counts: the three sources can report the same table in one cycle
-  for (genvar k = 0; k < NUM_TABLES; k++) begin : g_table_count
-    logic [1:0] corr_adds;
-    logic [1:0] uncorr_adds;
-    logic [1:0] corr_adds_r;
-    logic [1:0] uncorr_adds_r;
-    logic       clear_corr_k;
-    logic       clear_uncorr_k;
-
-    always_comb begin
-      corr_adds   = '0;
-      uncorr_adds = '0;
-      for (int e = 0; e < EVENT_SOURCES; e++) begin
-        if (table_events[e].valid && table_events[e].table_sel == table_e'(k)) begin
-          if (table_events[e].uncorrectable) uncorr_adds = uncorr_adds + 1'b1;
-          else corr_adds = corr_adds + 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        corr_adds_r   <= '0;
-        uncorr_adds_r <= '0;
-      end else begin
-        corr_adds_r   <= corr_adds;
-        uncorr_adds_r <= uncorr_adds;
-      end
-    end
-
-    assign clear_corr_k   = write_reg && write_word_r == A_ECC_T_FIRST + WORD_W'(2 * k);
-    assign clear_uncorr_k = write_reg && write_word_r == A_ECC_T_FIRST + WORD_W'(2 * k + 1);
-
-    cla_csr_count #(
-        .ADD_W(2)
-    ) u_corr (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_clear(clear_corr_k),
-        .i_add  (corr_adds_r),
-        .o_count(table_corr[k])
-    );
-
-    cla_csr_count #(
-        .ADD_W(2)
-    ) u_uncorr (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_clear(clear_uncorr_k),
-        .i_add  (uncorr_adds_r),
-        .o_count(table_uncorr[k])
-    );
-  end
 
   // Error log
   assign log_read = read_pending_r && read_log_r;

@@ -18,7 +18,7 @@ UNIT_FILES = {
     "rule_match": ["rtl/cla_rule_match.sv"],
     "res": ["rtl/cla_res*.sv"],
     "upd": ["rtl/cla_upd*.sv"],
-    "csr": ["rtl/cla_csr.sv", "rtl/cla_csr_log.sv"],
+    "csr": ["rtl/cla_csr.sv", "rtl/cla_csr_log.sv", "rtl/cla_csr_events.sv"],
     "common": ["rtl/common/*.sv"],
     "ctr": ["rtl/cla_ctr*.sv"],
     "ovf": ["rtl/cla_ovf*.sv"],
