@@ -1,5 +1,6 @@
 // Keeps include/cla_regs.h in step with the RTL package and cla_csr, and
-// checks the error log arbitration and the per-table counts
+// checks the error log arbitration and the per-table counts. The test
+// regs_event_counts runs the event counts at a narrow width instead.
 `timescale 1ns / 1ps
 
 module cla_regs_tb #(
@@ -144,6 +145,22 @@ module cla_regs_tb #(
       .i_log_upd_valid  (log_upd_valid),
       .i_log_upd        (log_upd),
       .i_event_read     (event_read)
+  );
+
+  // Event counts at a narrow width
+  logic events_start;
+  logic events_done;
+  int unsigned events_checks;
+  int unsigned events_errors;
+
+  cla_regs_events #(
+      .COUNT_W(8)
+  ) u_events (
+      .i_clk   (clk),
+      .i_start (events_start),
+      .o_done  (events_done),
+      .o_checks(events_checks),
+      .o_errors(events_errors)
   );
 
   // Registers whose reset value is zero
@@ -966,7 +983,14 @@ module cla_regs_tb #(
     check(resp == 0 && data == 0, "SCRUB_PASS after the clear");
   endtask
 
+  function automatic string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "regs_header";
+    return name;
+  endfunction
+
   initial begin
+    events_start = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
     arvalid = 1'b0;
@@ -998,13 +1022,20 @@ module cla_regs_tb #(
     @(negedge clk);
     rst_n = 1'b1;
 
-    check_package();
-    check_registers();
-    check_scrub_registers();
-    check_log_order();
-    check_log_random(30);
-    check_table_counts();
-    check_stat_counts();
+    if (test_name() == "regs_event_counts") begin
+      events_start = 1'b1;
+      wait (events_done);
+      checks += events_checks;
+      errors += events_errors;
+    end else begin
+      check_package();
+      check_registers();
+      check_scrub_registers();
+      check_log_order();
+      check_log_random(30);
+      check_table_counts();
+      check_stat_counts();
+    end
 
     if (errors == 0 && checks > 100) begin
       $display("PASS regs: %0d checks", checks);
@@ -1014,8 +1045,10 @@ module cla_regs_tb #(
     $finish;
   end
 
+  // The narrow counts run through their whole range, about 400,000 cycles
   initial begin
-    #1ms;
+    if (test_name() == "regs_event_counts") #10ms;
+    else #1ms;
     $error("FAIL regs: timeout");
     $finish;
   end
