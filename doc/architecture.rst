@@ -179,9 +179,18 @@ units, because on large builds the idle units alone fill every cycle.
 Registers and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``cla_csr`` holds the AXI4-Lite slave, the registers, the interrupts and the
-event counts. Each saturating count is an instance of ``cla_csr_count``. The
-error log sits in ``cla_csr_log``, which picks one of the engine's, the
+``cla_csr`` holds the AXI4-Lite slave, the registers and the interrupts. The
+event counts sit in ``cla_csr_events``: the 64-bit lookup, hit and miss
+counts with their latched high halves, and the saturating ECC, scrub-pass
+and per-table counts, each an instance of ``cla_csr_count``. ``cla_csr``
+decodes every access to a count into a one-hot word of that module, which
+clears the count of a written word and returns the value of a read one, and
+it takes the ECC interrupt sources from there. The width of one count
+register is a parameter of ``cla_csr_events`` (32 in the design), so the
+register unit testbench can run the counts at 8 bits through their carries,
+wraps and saturation.
+
+The error log sits in ``cla_csr_log``, which picks one of the engine's, the
 lookups' and the scrubber's entries per cycle, keeps a lookup or scrub entry
 that lost its turn in a holding register of its source, and stores entries
 in a 16-entry ``cla_fifo``. ``cla_csr`` decodes the register accesses to the

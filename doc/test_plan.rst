@@ -78,12 +78,14 @@ Overflow bank                          ``ovf_directed``, ``ovf_range``,         
                                                                                        one)
 Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See :doc:`test_plan_host`
 Registers and header                   ``regs_header``, ``csr_first_cycle``,           Header values equal the RTL's, the
-                                       ``count_clear_traffic``                         four ECC event inputs in every
-                                                                                       combination and on random cycles in
+                                       ``count_clear_traffic``,                        four ECC event inputs in every
+                                       ``regs_event_counts``                           combination and on random cycles in
                                                                                        ``ECC_CORR_CNT`` and
                                                                                        ``ECC_UNCORR_CNT``, lookup, hit and
                                                                                        miss counts cleared through either
-                                                                                       half under traffic and backpressure
+                                                                                       half under traffic and backpressure,
+                                                                                       carry into ``_HI``, wrap and
+                                                                                       saturation at 8-bit registers
 Shared pieces                          ``common_ecc``, ``common_ram``,                 Every single-bit error, macro tiling,
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
 Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
@@ -153,7 +155,25 @@ dropped. An event in the cycle of the clear is one of the points allowed,
 but the test cannot tell it from its neighbours. No count reaches
 ``2^32`` in simulation, so every ``_HI`` read must return zero, which also
 checks that a clear through ``_HI`` clears ``_LO``. The carry into ``_HI``
-is not reached by any test.
+is reached only at the narrow width of ``regs_event_counts``.
+
+``regs_event_counts`` runs ``cla_csr_events`` alone, beside the register
+testbench's ``cla_csr``, with 8-bit count registers, so a 64-bit count
+becomes 16 bits and carries into ``_HI`` after 256 events. A model in the
+test follows section "Event counts" of the interface specification cycle by
+cycle. A result counts at the edge at which it reaches the module, a write
+clears at the next edge and keeps the event of that edge, and a ``_LO`` read
+latches the high half of the value it returns, also against a clear in the
+same cycle. The test takes each count to one event short of a carry and
+through it, clears with an event exactly at a carry, reads ``_LO`` in the
+cycle of a clear, and runs each count through its wrap at 2^16. Then
+150,000 cycles of random lookups (each a hit or a miss) meet random reads of
+either half and clears through either half, some with a read in the same
+cycle. The saturating counts (``ECC_CORR_CNT``, ``ECC_UNCORR_CNT``,
+``SCRUB_PASS`` and the per-table counts) are driven past 255 and read two
+quiet cycles later, when each must equal its event sum capped at 255. The
+test fails unless every 64-bit count carried more than ten times, wrapped,
+and was cleared more than twice through each half.
 
 The overflow tests read ``OVF_ENTRIES`` from ``BUILD1`` and adapt. With no
 bank every ``OVF_WR`` and overflow readback must halt the ring with

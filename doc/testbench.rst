@@ -589,7 +589,10 @@ The points left unreached, with their reasons:
   to 584), a write answered ``SLVERR`` and the carry into the upper half of
   a 64-bit count, which needs 2^32 events. The tests that write with
   partial strobes and to unmapped addresses (``csr_first_cycle`` among
-  them) were not in this measurement.
+  them) were not in this measurement. The counts have since moved to
+  ``cla_csr_events.sv``, where ``count_clear_traffic`` clears them under
+  traffic and ``regs_event_counts`` reaches the carry with 8-bit count
+  registers. Coverage has not been measured again since then.
 * ``cla_csr_count.sv``: the saturation of a 64-bit event count, which no
   simulation can reach.
 * ``cla_ctr.sv`` (86), ``cla_ecc.sv`` (90 to 96 and 161 to 163) and
