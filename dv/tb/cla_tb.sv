@@ -308,6 +308,17 @@ module cla_tb
     if (rst_n) check(resp == 2'b00, $sformatf("CSR read 0x%03h answered %0d", addr, resp));
   endtask
 
+  task automatic csr_write_read(input bit [11:0] write_addr, input bit [31:0] write_data,
+                                input bit [11:0] read_addr, output bit [31:0] read_data);
+    bit [1:0] write_resp;
+    bit [1:0] read_resp;
+    u_csr.write_read(write_addr, write_data, read_addr, read_data, write_resp, read_resp);
+    if (rst_n)
+      check(write_resp == 2'b00 && read_resp == 2'b00, $sformatf(
+            "CSR write 0x%03h answered %0d, read 0x%03h answered %0d together",
+            write_addr, write_resp, read_addr, read_resp));
+  endtask
+
   task automatic csr_expect(input bit [11:0] addr, input bit [31:0] mask, input bit [31:0] value,
                             input string what);
     bit [31:0] data;

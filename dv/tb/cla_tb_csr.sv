@@ -118,6 +118,70 @@ module cla_tb_csr
     write_strb(addr, data, 4'hf, resp);
   endtask
 
+  // A write and a read offered in the same cycle, so that the block may take
+  // both at one edge
+  task automatic write_read(input bit [11:0] write_addr, input bit [31:0] write_data,
+                            input bit [11:0] read_addr, output bit [31:0] read_data,
+                            output bit [1:0] write_resp, output bit [1:0] read_resp);
+    bit aw_done;
+    bit w_done;
+    bit b_done;
+    bit r_done;
+    int wait_cycles;
+    acquire();
+    o_awvalid <= 1'b1;
+    o_awaddr  <= write_addr;
+    o_wvalid  <= 1'b1;
+    o_wdata   <= write_data;
+    o_wstrb   <= 4'hf;
+    o_arvalid <= 1'b1;
+    o_araddr  <= read_addr;
+    {aw_done, w_done, b_done, r_done} = '0;
+    write_resp = RESP_ABORT;
+    read_resp = RESP_ABORT;
+    read_data = '0;
+    wait_cycles = 0;
+    while (!(b_done && r_done)) begin
+      @(posedge i_clk);
+      if (!i_rst_n || wait_cycles++ > TIMEOUT) break;
+
+      // Write channels
+      if (o_awvalid && i_awready) begin
+        aw_done = 1'b1;
+        o_awvalid <= 1'b0;
+      end
+      if (o_wvalid && i_wready) begin
+        w_done = 1'b1;
+        o_wvalid <= 1'b0;
+      end
+      if (o_bready && i_bvalid) begin
+        b_done = 1'b1;
+        write_resp = i_bresp;
+        o_bready <= 1'b0;
+      end else if (aw_done && w_done && !b_done && !o_bready) begin
+        o_bready <= 1'b1;
+      end
+
+      // Read channels
+      if (o_arvalid && i_arready) begin
+        o_arvalid <= 1'b0;
+        o_rready  <= 1'b1;
+      end
+      if (o_rready && i_rvalid) begin
+        r_done = 1'b1;
+        read_data = i_rdata;
+        read_resp = i_rresp;
+        o_rready <= 1'b0;
+      end
+    end
+    if (wait_cycles > TIMEOUT) begin
+      timeouts++;
+      tb_env::protocol(1'b0, $sformatf("CSR write to 0x%03h and read of 0x%03h got no answer",
+                                       write_addr, read_addr));
+    end
+    release_port(!(b_done && r_done));
+  endtask
+
   task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
     bit answered;
     int wait_cycles;

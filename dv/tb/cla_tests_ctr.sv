@@ -414,49 +414,47 @@ endtask
 
 // ---------------------------------------------------------------------------
 // count_clear_traffic: LOOKUP_CNT, HIT_CNT and MISS_CNT cleared by register
-// writes under traffic and backpressure, and every read checked against the
-// results that can lie between the clear and the read
+// writes under traffic and backpressure, every read checked exactly
 // ---------------------------------------------------------------------------
 localparam int COUNT_KEYS = 6000;
-localparam int COUNT_ROUNDS_QUIET = 4;
 
-// The ports show neither the cycle in which a result is counted nor the one
-// in which a clear or a read acts on a count, so each is bounded. A result
-// is formed no earlier than its key is accepted and no later than it is
-// offered at the result port, and a register access acts between its
-// address handshake and its response. The margin widens every bound by two
-// cycles to avoid guessing at which edge a register takes its new value.
-localparam int COUNT_MARGIN = 2;
+// A result is counted LATENCY - 1 edges after its key is accepted. A write
+// taken at edge w clears what was counted up to w, and a _LO read taken at
+// edge r returns what was counted after the last clear taken before r, up to
+// r. A clear taken at the same edge as the read acts after it.
+localparam int COUNT_DELAY = LATENCY - 1;
 
 bit count_watch;
 longint count_accept[$];
-longint count_offer[$];
-longint count_taken;
 longint count_aw_cycle;
 longint count_w_cycle;
 longint count_ar_cycle;
+int count_ready_splits;
 
 // Matches among the first n results, from the model
 int count_hits[$];
 
-// Possible clear points of each count: the number of results before it
-int count_cand_lookup[$];
-int count_cand_hit[$];
-int count_cand_miss[$];
+// Edges at which each count was cleared
+longint count_clear_edges[3][$];
 
 int count_reads;
-int count_exact_reads;
 int count_clears[3][2];
-int count_exact_clears;
+int count_same_edge;
+int count_mismatches;
+
+// Results counted right at a clear or read edge and at the edge after it
+int count_clear_at_edge;
+int count_clear_after_edge;
+int count_read_at_edge;
+int count_read_after_edge;
 
 always @(posedge clk) begin
   if (count_watch && rst_n) begin
     if (key_tvalid && key_tready) count_accept.push_back(tb_env::cycle);
-    if (res_tvalid && count_offer.size() == count_taken) count_offer.push_back(tb_env::cycle);
-    if (res_tvalid && res_tready) count_taken++;
     if (csr_awvalid && csr_awready) count_aw_cycle = tb_env::cycle;
     if (csr_wvalid && csr_wready) count_w_cycle = tb_env::cycle;
     if (csr_arvalid && csr_arready) count_ar_cycle = tb_env::cycle;
+    if (csr_awready != csr_wready) count_ready_splits++;
   end
 end
 
@@ -476,140 +474,104 @@ function automatic bit [11:0] count_addr(int which);
   endcase
 endfunction
 
-// Results that were surely counted before cycle c
-function automatic int count_formed_before(longint c);
+// Results counted at or before edge e
+function automatic int count_results_by(longint e);
   int n;
   n = 0;
-  while (n < count_offer.size() && count_offer[n] + COUNT_MARGIN < c) n++;
+  while (n < count_accept.size() && count_accept[n] + COUNT_DELAY <= e) n++;
   return n;
 endfunction
 
-// Results that may have been counted before or in cycle c
-function automatic int count_accepted_by(longint c);
+// Events of one count at or before edge e, from the model's match bits
+function automatic int count_events_by(int which, longint e);
   int n;
-  n = 0;
-  while (n < count_accept.size() && count_accept[n] <= c + COUNT_MARGIN) n++;
-  return n;
-endfunction
-
-// Events of a count among results [from, to)
-function automatic int count_events(int which, int from, int to);
-  int hits;
-  hits = count_hits[to] - count_hits[from];
+  n = count_results_by(e);
   case (which)
-    0: return to - from;
-    1: return hits;
-    default: return to - from - hits;
+    0: return n;
+    1: return count_hits[n];
+    default: return n - count_hits[n];
   endcase
 endfunction
 
-function automatic void count_set(int which, int low, int high);
-  int cand[$];
-  for (int c = low; c <= high; c++) cand.push_back(c);
-  case (which)
-    0: count_cand_lookup = cand;
-    1: count_cand_hit = cand;
-    default: count_cand_miss = cand;
-  endcase
+function automatic int count_events_at(int which, longint e);
+  return count_events_by(which, e) - count_events_by(which, e - 1);
 endfunction
 
-function automatic void count_get(int which, output int cand[$]);
-  case (which)
-    0: cand = count_cand_lookup;
-    1: cand = count_cand_hit;
-    default: cand = count_cand_miss;
-  endcase
+// Value of a count after edge r, as a read taken at r returns it
+function automatic int count_expected(int which, longint r);
+  longint cleared;
+  cleared = -1;
+  foreach (count_clear_edges[which][i])
+    if (count_clear_edges[which][i] < r && count_clear_edges[which][i] > cleared)
+      cleared = count_clear_edges[which][i];
+  return count_events_by(which, r) - (cleared < 0 ? 0 : count_events_by(which, cleared));
 endfunction
 
-// A CSR access returns at the edge of its response, possibly before the
-// monitor above has seen that edge, so the bounds wait until it has seen the
-// margin after it too
-task automatic count_settle();
-  repeat (COUNT_MARGIN + 1) @(posedge clk);
-endtask
+// Edge at which the write just answered was taken
+function automatic longint count_write_edge(string what);
+  check(count_aw_cycle == count_w_cycle, $sformatf(
+        "count_clear_traffic: %s took its address at edge %0d and its data at edge %0d",
+        what, count_aw_cycle, count_w_cycle));
+  return count_aw_cycle;
+endfunction
 
-task automatic count_clear(int which, bit high_half);
-  int low;
-  int high;
-  longint response;
-  csr_write(count_addr(which) + (high_half ? 12'h4 : 12'h0), $urandom);
-  response = tb_env::cycle;
-  count_settle();
-  low = count_formed_before(count_aw_cycle > count_w_cycle ? count_aw_cycle : count_w_cycle);
-  high = count_accepted_by(response);
-  check(low <= high, $sformatf("count_clear_traffic: %0d results offered before a clear, %0d accepted by its response",
-                               low, high));
-  count_set(which, low, high);
+function automatic void count_note_clear(int which, bit high_half, longint w);
+  count_clear_edges[which].push_back(w);
   count_clears[which][high_half]++;
-  if (low == high) count_exact_clears++;
-endtask
+  if (count_events_at(which, w) > 0) count_clear_at_edge++;
+  if (count_events_at(which, w + 1) > 0) count_clear_after_edge++;
+endfunction
 
-// Reads both halves. A clear point stays possible if a read point in the
-// read's window gives the value read, and the events in the cycle of the
-// clear are among those that count after it.
-task automatic count_read(int which);
-  bit [31:0] low_half;
-  bit [31:0] high_half;
-  int first;
-  int last;
-  int cand[$];
-  int kept[$];
-  string values;
-  longint response;
-  csr_read(count_addr(which), low_half);
-  response = tb_env::cycle;
-  count_settle();
-  first = count_formed_before(count_ar_cycle);
-  last = count_accepted_by(response);
-  count_get(which, cand);
-  foreach (cand[i]) begin
-    int from;
-    bit found;
-    from = cand[i] > first ? cand[i] : first;
-    found = 1'b0;
-    for (int r = from; r <= last && !found; r++) begin
-      if (count_events(which, cand[i], r) == int'(low_half)) found = 1'b1;
-      if (!found && i < 3 && r < from + 3)
-        values = {values, $sformatf(" %0d", count_events(which, cand[i], r))};
-    end
-    if (found) kept.push_back(cand[i]);
-  end
+function automatic void count_check_read(int which, bit [31:0] value, longint r, string how);
+  int expected;
+  expected = count_expected(which, r);
   count_reads++;
-  check(kept.size() > 0, $sformatf(
-        "count_clear_traffic: %s_LO reads %0d, clear point in [%0d, %0d] and read point in [%0d, %0d] give values such as%s",
-        count_name(which), low_half, cand.size() > 0 ? cand[0] : -1,
-        cand.size() > 0 ? cand[$] : -1, first, last, values));
-  if (kept.size() == 1 && first == last) count_exact_reads++;
-  if (kept.size() > 0) begin
-    case (which)
-      0: count_cand_lookup = kept;
-      1: count_cand_hit = kept;
-      default: count_cand_miss = kept;
-    endcase
-  end
+  if (count_events_at(which, r) > 0) count_read_at_edge++;
+  if (count_events_at(which, r + 1) > 0) count_read_after_edge++;
+  if (value != 32'(expected)) count_mismatches++;
+  check(value == 32'(expected), $sformatf(
+        "count_clear_traffic: %s_LO %s at edge %0d reads %0d, expected %0d (%0d results counted)",
+        count_name(which), how, r, value, expected, count_results_by(r)));
+endfunction
 
-  // No count reaches 2^32 here, so the half latched by the read is zero
+// No count reaches 2^32 here, so the half latched by a _LO read is zero
+task automatic count_read_high(int which, bit [31:0] low_half);
+  bit [31:0] high_half;
   csr_read(count_addr(which) + 12'h4, high_half);
   check(high_half == 0, $sformatf("count_clear_traffic: %s_HI reads %0d after _LO read %0d",
                                   count_name(which), high_half, low_half));
+endtask
+
+task automatic count_clear(int which, bit high_half);
+  csr_write(count_addr(which) + (high_half ? 12'h4 : 12'h0), $urandom);
+  count_note_clear(which, high_half, count_write_edge("a clear"));
+endtask
+
+task automatic count_read(int which);
+  bit [31:0] low_half;
+  csr_read(count_addr(which), low_half);
+  count_check_read(which, low_half, count_ar_cycle, "read");
+  count_read_high(which, low_half);
+endtask
+
+// A clear and a _LO read of one count offered together. Whichever edges
+// the block takes them at, the rule gives the value read.
+task automatic count_clear_and_read(int which, bit high_half);
+  bit [31:0] low_half;
+  longint w;
+  csr_write_read(count_addr(which) + (high_half ? 12'h4 : 12'h0), $urandom, count_addr(which),
+                 low_half);
+  w = count_write_edge("a clear beside a read");
+  count_note_clear(which, high_half, w);
+  if (w == count_ar_cycle) count_same_edge++;
+  count_check_read(which, low_half, count_ar_cycle, "read beside a clear");
+  count_read_high(which, low_half);
 endtask
 
 task automatic count_read_all();
   int order[$] = '{0, 1, 2};
   order.shuffle();
   foreach (order[i]) count_read(order[i]);
-endtask
-
-// Stops the keys until every result has left, so that the next clear and
-// reads each have one point
-task automatic count_quiet();
-  longint start;
-  u_parser.enabled = 1'b0;
-  start = tb_env::cycle;
-  while ((u_parser.holding || sb.pending.size() > 0) && tb_env::cycle - start < 20000)
-    @(posedge clk);
-  check(sb.pending.size() == 0, "count_clear_traffic: results missing in a quiet phase");
-  repeat (8) @(posedge clk);
 endtask
 
 task automatic test_count_clear_traffic();
@@ -625,13 +587,13 @@ task automatic test_count_clear_traffic();
   ctr_load();
   epoch = model.current_epoch();
 
-  // Nothing counted yet, every count exact at zero
+  // Nothing counted yet
+  count_hits.delete();
+  count_hits.push_back(0);
   count_watch = 1'b1;
-  for (int k = 0; k < 3; k++) count_set(k, 0, 0);
   count_read_all();
 
-  // Keys in runs of hits and misses, so that the counts of the three tell
-  // the possible clear points apart
+  // Keys in runs of hits and misses, so that the three counts move apart
   u_parser.mode = u_parser.MODE_RANDOM;
   u_parser.valid_pct = 90;
   u_consumer.mode = u_consumer.READY_STALLS;
@@ -639,8 +601,6 @@ task automatic test_count_clear_traffic();
   u_consumer.stall_pct = 1;
   u_consumer.stall_min = 20;
   u_consumer.stall_max = 200;
-  count_hits.delete();
-  count_hits.push_back(0);
   run_left = 0;
   hit = 1'b0;
   for (int i = 0; i < COUNT_KEYS; i++) begin
@@ -658,36 +618,48 @@ task automatic test_count_clear_traffic();
   check(count_hits[$] > COUNT_KEYS / 4 && count_hits[$] < 3 * COUNT_KEYS / 4, $sformatf(
         "count_clear_traffic: the model gives %0d hits in %0d keys", count_hits[$], COUNT_KEYS));
 
+  // Each round clears one count, through _LO and _HI in turn, every fourth
+  // one together with a read of it
   round = 0;
   while (u_parser.pending() > 0) begin
-    bit quiet;
-    quiet = round % 15 == 7 && round / 15 < COUNT_ROUNDS_QUIET;
-    if (quiet) count_quiet();
-    else wait_cycles($urandom_range(150, 10));
+    wait_cycles($urandom_range(150, 10));
     which = round % 3;
-    count_clear(which, (round / 3) % 2 == 1);
+    if (round % 4 == 3) count_clear_and_read(which, (round / 3) % 2 == 1);
+    else count_clear(which, (round / 3) % 2 == 1);
     count_read_all();
     if ($urandom_range(1)) begin
       wait_cycles($urandom_range(60, 5));
       count_read($urandom_range(2));
     end
-    if (quiet) u_parser.enabled = 1'b1;
     round++;
   end
   wait_drain();
   count_read_all();
+  check(count_accept.size() == COUNT_KEYS, $sformatf("count_clear_traffic: %0d keys accepted of %0d",
+                                                     count_accept.size(), COUNT_KEYS));
+  check(count_ready_splits == 0, $sformatf(
+        "count_clear_traffic: o_csr_awready and o_csr_wready differed at %0d edges",
+        count_ready_splits));
 
+  // Every half clears every count, and results fall right at the edges
   for (int k = 0; k < 3; k++)
   for (int h = 0; h < 2; h++)
   check(count_clears[k][h] >= 3, $sformatf("count_clear_traffic: %0d clears of %s_%s",
                                            count_clears[k][h], count_name(k), h ? "HI" : "LO"));
-  check(count_exact_clears > 0 && count_exact_reads > 0, $sformatf(
-        "count_clear_traffic: %0d clears and %0d reads with one possible point",
-        count_exact_clears, count_exact_reads));
-  $display("count_clear_traffic: %0d rounds, %0d reads, %0d exact reads, %0d exact clears",
-           round, count_reads, count_exact_reads, count_exact_clears);
+  check(count_clear_at_edge > 0 && count_clear_after_edge > 0 && count_read_at_edge > 0 &&
+        count_read_after_edge > 0, $sformatf(
+        "count_clear_traffic: results at the clear edge %0d, after it %0d, at the read edge %0d, after it %0d",
+        count_clear_at_edge, count_clear_after_edge, count_read_at_edge, count_read_after_edge));
+  $display("count_clear_traffic: %0d rounds, %0d reads, %0d mismatches, %0d clears taken at the edge of a read",
+           round, count_reads, count_mismatches, count_same_edge);
+  $display("count_clear_traffic: clears with a result counted at their edge %0d and at the next %0d",
+           count_clear_at_edge, count_clear_after_edge);
+  $display("count_clear_traffic: reads with a result counted at their edge %0d and at the next %0d",
+           count_read_at_edge, count_read_after_edge);
   $display("MEASURE count_clear_rounds %0d", round);
-  $display("MEASURE count_clear_exact_reads %0d", count_exact_reads);
+  $display("MEASURE count_clear_reads %0d", count_reads);
+  $display("MEASURE count_clear_mismatches %0d", count_mismatches);
+  $display("MEASURE count_clear_same_edge %0d", count_same_edge);
 endtask
 
 function automatic bit ctr_test_known(string name);
