@@ -1025,11 +1025,14 @@ endtask
 
 // ---------------------------------------------------------------------------
 // ecc_burst: an uncorrectable slot met in mid-burst, keys on every cycle
+// ecc_action_burst: the same with an uncorrectable action record, whose
+// lookups must move to FAIL_COUNTER in their own copy
 // ---------------------------------------------------------------------------
-task automatic test_ecc_burst();
+task automatic ecc_burst_run(ecc_word_e word, string name);
   tb_rule rules[$];
   tb_rule region;
   int flagged;
+  int code;
   longint errors_before;
   bit [31:0] uncorr;
   start_up();
@@ -1037,11 +1040,14 @@ task automatic test_ecc_burst();
   ecc_log_overflow = 1'b0;
 
   // Leaf 10 reads the same bucket as leaf 9 but not stage 0, so only keys
-  // with DP up to 1000 meet the broken slot
-  region = new();
-  for (int f = 0; f < NUM_FIELDS; f++) if (field_name(f) == "DP") region.op_b[f] = 1000;
-  model.pending_errors.push_back(region);
-  ecc_load(EW_SLOT, 2, rules);
+  // with DP up to 1000 meet the broken slot. The model follows a broken
+  // action record from ECC_INJECT itself.
+  if (word == EW_SLOT) begin
+    region = new();
+    for (int f = 0; f < NUM_FIELDS; f++) if (field_name(f) == "DP") region.op_b[f] = 1000;
+    model.pending_errors.push_back(region);
+  end
+  ecc_load(word, 2, rules);
   ecc_clear_counts();
 
   u_consumer.mode = u_consumer.READY_ALWAYS;
@@ -1059,7 +1065,7 @@ task automatic test_ecc_burst();
       3: dp = $urandom_range(50000, 40000);
       default: dp = $urandom_range(65535);
     endcase
-    if (dp <= 1000) flagged++;
+    if (ecc_reads(word, dp)) flagged++;
     u_parser.push(ecc_key(dp));
   end
   rate_stalls   = 0;
@@ -1073,20 +1079,29 @@ task automatic test_ecc_burst();
   wait_drain(200000);
   rate_on = 1'b0;
   check(rate_stalls == 0 && rate_bubbles == 0, $sformatf(
-        "burst: %0d input stalls and %0d result bubbles", rate_stalls, rate_bubbles));
+        "%s: %0d input stalls and %0d result bubbles", name, rate_stalls, rate_bubbles));
   ecc_log_pull();
   csr_read(CSR_ECC_UNCORR_CNT, uncorr);
   check(int'(uncorr) == flagged, $sformatf(
-        "burst: ECC_UNCORR_CNT %0d, %0d keys read the slot", uncorr, flagged));
-  ecc_expect_tables(TBL_SLOT, 0, flagged, "burst");
+        "%s: ECC_UNCORR_CNT %0d, %0d keys read the %s", name, uncorr, flagged, ecc_word_name(word)));
+  ecc_expect_tables(ecc_table_of(word), 0, flagged, name);
   check(ecc_log.size() == 16 && ecc_log_overflow, $sformatf(
-        "burst: %0d log entries, overflow %0d", ecc_log.size(), ecc_log_overflow));
+        "%s: %0d log entries, overflow %0d", name, ecc_log.size(), ecc_log_overflow));
+  code = (word == EW_ACTION) ? LOGC_ACTION_ECC : LOGC_LOOKUP_ECC;
   foreach (ecc_log[i])
-    check(ecc_entry_is(ecc_log[i], LOGC_LOOKUP_ECC, ecc_lookup_loc(EW_SLOT, 2)), $sformatf(
-          "burst: log entry %s", ecc_entry_text(ecc_log[i])));
-  $display("ecc_burst: %0d of 20000 keys flagged, %0d result mismatches", flagged,
+    check(ecc_entry_is(ecc_log[i], code, ecc_lookup_loc(word, 2)), $sformatf(
+          "%s: log entry %s", name, ecc_entry_text(ecc_log[i])));
+  $display("%s: %0d of 20000 keys flagged, %0d result mismatches", name, flagged,
            sb.errors - errors_before);
   model.pending_errors.delete();
+endtask
+
+task automatic test_ecc_burst();
+  ecc_burst_run(EW_SLOT, "ecc_burst");
+endtask
+
+task automatic test_ecc_action_burst();
+  ecc_burst_run(EW_ACTION, "ecc_action_burst");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1428,8 +1443,8 @@ endtask
 
 function automatic bit ecc_test_known(string name);
   case (name)
-    "ecc_lookup_single", "ecc_lookup_double", "ecc_scrub_words", "ecc_burst", "ecc_scrub_rate",
-        "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race":
+    "ecc_lookup_single", "ecc_lookup_double", "ecc_scrub_words", "ecc_burst", "ecc_action_burst",
+        "ecc_scrub_rate", "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1465,6 +1480,14 @@ initial begin
   wait (started);
   if (selected == "ecc_burst") begin
     test_ecc_burst();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "ecc_action_burst") begin
+    test_ecc_action_burst();
     finish_test();
   end
 end
