@@ -135,25 +135,35 @@ by register writes while 6,000 keys arrive in about 90% of the cycles, in
 runs of one to eight hits or misses, and the consumer stalls now and then
 for 20 to 200 cycles. Each round clears one count, in turn through ``_LO``
 and ``_HI`` with random data, and then reads ``_LO`` and ``_HI`` of all
-three. Four rounds stop the keys and let every result leave first, so their
-clear and reads act at one known point. Every count must be cleared at
-least three times through each half.
+three. In every fourth round the clear is offered in the same cycle as a
+``_LO`` read of that count, so that the block may take both at one edge.
+Every count must be cleared at least three times through each half.
 
-The ports do not show in which cycle a result is counted or in which cycle
-a register write or read acts on a count. The test therefore bounds them.
-A result is counted no earlier than its key is accepted and no later than
-it is offered at the result port, and an access acts between its address
-handshake and its response, with two cycles of margin on each side. The
-test keeps, for each count, every clear point (the number of results
-before the clear) that these bounds allow and that explains every read
-since. A read must be explained by one such clear point and a read point
-in its own window, with the model's match bit of every result giving the
-hit and miss counts, and the clear points that do not explain it are
-dropped. An event in the cycle of the clear is one of the points allowed,
-but the test cannot tell it from its neighbours. No count reaches
-``2^32`` in simulation, so every ``_HI`` read must return zero, which also
-checks that a clear through ``_HI`` clears ``_LO``. The carry into ``_HI``
-is not reached by any test.
+Every read is checked for one exact value, computed from the rule of
+section "Event counts" of :doc:`interface` and the edges seen at the ports.
+The testbench records the edge of every key handshake, of the write's
+address and data handshakes (which must fall on the same edge) and of the
+read's address handshake. A key accepted at edge ``c`` is counted at edge
+``c + LATENCY - 1``. A ``_LO`` read taken at edge ``r`` must return the
+events counted after the last clear taken before ``r``, up to and including
+``r``. The model's match bit of every key gives the hit and miss counts.
+A clear taken at the same edge as the read does not change what the read
+returns. The rule leaves no freedom, so any difference fails the test, and
+no window of allowed points is kept. The test also fails unless some clear
+removed a result counted at its own edge and kept one counted at the next,
+and unless some read included a result counted at its edge and left out
+one counted at the next. No count reaches ``2^32`` in simulation, so every
+``_HI`` read must return zero, which also checks that a clear through
+``_HI`` clears ``_LO``. The carry into ``_HI`` is not reached by any test.
+
+On the default build (``make test TESTS=count_clear_traffic``) the test ran
+133 rounds with 506 reads and no mismatch, and the block took 33 clears at
+the edge of their read. On the smallest build (``make test PROFILE=min
+NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=0``) it ran 122 rounds
+with 458 reads and no mismatch, 30 clears at the edge of their read. To see that the check can fail, we ran it once with
+the counting edge of the testbench moved one cycle later, once one cycle
+earlier, and once with a clear at the read's edge acting before the read.
+These runs reported 153, 152 and 33 mismatches.
 
 The overflow tests read ``OVF_ENTRIES`` from ``BUILD1`` and adapt. With no
 bank every ``OVF_WR`` and overflow readback must halt the ring with
@@ -273,6 +283,17 @@ Test                        What it checks
                             leaf 10 use the same bucket but not slot 0), no
                             stall and no bubble, 16 ``LOOKUP_ECC`` entries and
                             ``OVERFLOW``.
+``ecc_action_burst``        The same with action record 0x40 stored with a
+                            double-bit error. The keys that reach it (DP up
+                            to 1000, and DP 40000 to 50000 where the bank has
+                            entry 3) fail closed and count on
+                            ``FAIL_COUNTER`` in the copy of their own cycle.
+                            Every hit field and the final ``CTR_RD`` sums of
+                            ``FAIL_COUNTER``, 0x41 and 0x42 must match the
+                            model, ``ECC_UNCORR_CNT`` and
+                            ``ECC_UNCORR_T[ACTION]`` count the failed
+                            lookups, and the log holds 16 ``ACTION_ECC``
+                            entries with ``OVERFLOW``.
 ``ecc_scrub_rate``          The scrubber on with 100,000 keys on every cycle
                             and the consumer ready: no input stall, no result
                             bubble. Then a host operation to each kind of unit
