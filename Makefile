@@ -380,8 +380,9 @@ MUTANT_PER_UNIT ?=
 .PHONY: formal formal-top mutants release
 
 # Checks that left .ci/run for its time limit, run before each release: the
-# whole mutant table, the whole scrub pass under keys on the default build
-# and the longer lists of the other builds
+# whole mutant table, the whole scrub pass under keys on the default build,
+# the longer lists of the other builds, and the FIFO test on builds of
+# latency 63 and 60, just below a power of two
 RELEASE_DEFAULT := ecc_scrub_pass
 RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
 	ovf_directed ovf_range ovf_epochs
@@ -419,4 +420,6 @@ release: venv
 	  SKIP_REPEATS=1 || status=1; \
 	$(MAKE) --no-print-directory test NUM_TREES=8 OVF_ENTRIES=512 \
 	  TESTS="$(RELEASE_SHORT) unit:*" SKIP_REPEATS=1 || status=1; \
+	$(MAKE) --no-print-directory test BUCKET_STAGES=7 TESTS=finding7_fifo || status=1; \
+	$(MAKE) --no-print-directory test BUCKET_STAGES=4 TESTS=finding7_fifo || status=1; \
 	exit $$status
