@@ -5,9 +5,10 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the architecture, and a second reading of both added
 cases 13 to 16. Each row gives the failing case, its
 severity, the fix or the reason for none, and the test or run that covers it.
-A covering test named here is in ``dv/tests/tests.txt`` unless the row says
-it is not written yet; its current result is in the README's known-issues
-list when it fails.
+A covering test named here is in ``dv/tests/tests.txt``, is a proof of
+``formal/`` or is a make target, and a row says when it runs outside CI. A
+failing one is in the README's known-issues list. Below the table, each
+run outside CI is listed with its last result.
 
 .. list-table::
    :header-rows: 1
@@ -26,11 +27,16 @@ list when it fails.
      - Per-generation fields sit in storage of their own: two child-base
        SRAMs per level, two visibility SRAMs per tree, root registers per
        generation.
-     - ``finding1_base_write`` (top level), the ``interlock`` proof of
-       ``make formal`` (no write of generation ``g`` storage is dispatched
-       while a lookup of ``g`` is in flight), and ``top_write`` of
-       ``make formal-top``, which checks the same at the RAM pins of
-       ``cla_top`` to a bound of 22 cycles (see :doc:`formal`).
+     - ``finding1_base_write`` (top level, base words and roots of
+       generation 1 written on every node that generation-0 keys use, with
+       every result checked), ``builder_update_seed44`` (top level, inserts
+       and deletes that change visibility words of the next generation on
+       buckets that the current generation reads, under traffic), the
+       ``interlock`` proof of ``make formal`` (no write of generation ``g``
+       storage is dispatched while a lookup of ``g`` is in flight), and
+       ``top_write`` of ``make formal-top`` (outside CI), which checks the
+       same at the RAM pins of ``cla_top`` to a bound of 22 cycles (see
+       :doc:`formal`).
    * - 2
      - After a ``COMMIT``, an ``ACT_WR`` to an action index that only the old
        generation still reaches lands while old keys are in flight, and an
@@ -38,7 +44,9 @@ list when it fails.
      - high
      - Every table write waits for ``LIVE[not C]`` to reach zero, shared
        words included.
-     - ``finding2_commit_backpressure`` (top level), ``gen`` unit tests.
+     - ``finding2_commit_backpressure`` and ``commit_both_live`` (top level,
+       ``ACT_WR`` to actions that only the old generation reaches, with
+       old-generation results held in the FIFO), ``gen_interlock`` (unit).
    * - 3
      - A scrubber that always has an operation waiting keeps the forced share
        on and stalls a full-rate key stream, and a waiting scrub blocks host
@@ -46,8 +54,9 @@ list when it fails.
      - high
      - Only host operations force slots. Scrubs use natural gaps, and a host
        operation displaces a scrub that has not read yet.
-     - ``ecc_scrub_rate`` (top level, 200K keys on every cycle with the
-       scrubber running, no input stall and no result bubble),
+     - ``ecc_scrub_rate`` (top level, keys on every cycle with the
+       scrubber running, no input stall and no result bubble), ``gen_rate``
+       (unit, the same with a scrub always waiting),
        ``scrub_host_race`` (top level, a scrub and a host write to one word
        in both orders), ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit, a
        host write displacing a waiting scrub).
@@ -58,8 +67,8 @@ list when it fails.
      - Segmented SECDED with the syndrome right after the SRAM, chunked
        compares against every field in parallel with the field id selecting
        afterwards, precomputed child addresses, four-cycle bucket stages.
-     - ``make synth`` at the slow corner, with the tree-level and bucket-stage
-       paths reported by group in :doc:`timing`.
+     - ``make synth`` at the slow corner (outside CI), with the tree-level
+       and bucket-stage paths reported by group in :doc:`timing`.
    * - 5
      - The 32K-rule ACL-style table does not fit the default memories, and
        costs about 68 bytes per rule.
@@ -78,10 +87,10 @@ list when it fails.
        counter.
      - medium
      - The counter update starts after the action word is corrected.
-     - ``ctr_ecc_inject`` and ``finding11_malformed`` (top level), which check
-       the ``FAIL_COUNTER`` index and the counter sums after uncorrectable
-       words; ``res_random`` (unit) checks the counter index of every error
-       result.
+     - ``ecc_action_burst`` (top level, an uncorrectable action record met
+       by keys on every cycle, every hit field and the sums of
+       ``FAIL_COUNTER`` and the other counters checked against the model),
+       ``res_random`` (unit, the counter index of every error result).
    * - 7
      - A result FIFO sized to the latency alone has no room for the credit
        loop and stalls every 65 keys.
@@ -89,16 +98,22 @@ list when it fails.
      - FIFO depth is the next power of two at or above latency plus credit
        loop plus one, checked by an RTL assertion.
      - ``finding7_fifo`` and ``throughput_200k`` on the default build, whose
-       latency plus loop is exactly 64.
+       latency of 64 would get 64 credits from the faulty rule.
+       ``finding7_fifo`` in ``make release`` (outside CI) on a build of
+       latency 63 (``BUCKET_STAGES=7``), the case of the review, and on one
+       of latency 60 (``BUCKET_STAGES=4``), whose FIFO of 64 entries is
+       exactly ``LATENCY + 4``.
    * - 8
      - A read-and-clear or ``COMMIT`` whose completion write fails runs again
        on restart.
      - high
      - The engine keeps executed completions until their write responses
        arrive, rewrites them on restart and resumes after them.
-     - ``host_cpl_error``, ``host_case_commit_twice`` and
-       ``ctr_slverr_resume`` (top level), ``upd_case_a`` and ``upd_ctr_kept``
-       (unit).
+     - ``ctr_slverr_resume`` (top level, SLVERR on the completion of a
+       read-and-clear, counter sums checked after the restart),
+       ``host_cpl_error`` (top level, SLVERR and DECERR on the completion of
+       a ``COMMIT``, ``GEN`` checked after the restart), ``upd_case_a`` and
+       ``upd_ctr_kept`` (unit).
    * - 9
      - With keys in 119 of 120 cycles, a write after a ``COMMIT`` waits for
        the drain and then for a gap, up to about 195 cycles.
@@ -165,6 +180,34 @@ list when it fails.
      - medium
      - When a counter scrub waits for the other parity, the key port is held
        for the cycle after a natural gap.
-     - ``gen_parity_hold`` and ``ctr_scrub_wait`` (unit), and the
-       scrubber's pass at keys in 119 of 120 cycles (``ecc_pass_time``,
-       unit).
+     - ``ecc_scrub_part`` (top level, both copies of a counter pair
+       corrected by the scrubber within a bound, keys in 119 of 120 cycles),
+       ``gen_parity_hold`` and ``ctr_scrub_wait`` (unit), and the scrubber's
+       pass at keys in 119 of 120 cycles (``ecc_pass_time``, unit).
+
+Runs outside CI
+---------------
+
+The rows above name these runs, which ``.ci/run`` leaves out for their time.
+Each was last run with ``JOBS=1`` on the RTL of this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Run
+     - Result
+   * - ``make synth`` (row 4)
+     - Passed in 31 minutes. Setup slack at the slow corner is +9 ps by the
+       layout estimate and +71.7 ps with ideal clocks, with 1,165,767 cells.
+       The three cycles of a tree level have +89.2, +99.0 and +132.7 ps,
+       and those of a bucket stage +243.3, +407.2 and +149.7 ps.
+   * - ``make formal-top`` (row 1)
+     - Passed in 28 minutes: ``top_order`` to 40 cycles and ``top_write`` to
+       22 cycles, both bounded, and their SVA forms in five top-level tests
+       of the same build.
+   * - ``make test BUCKET_STAGES=7 TESTS=finding7_fifo`` (row 7)
+     - Passed: latency 63, FIFO depth 128, 30,000 keys on every cycle with
+       no input stall and no result bubble.
+   * - ``make test BUCKET_STAGES=4 TESTS=finding7_fifo`` (row 7)
+     - Passed: latency 60, FIFO depth 64, the same figures.
