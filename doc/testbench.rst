@@ -140,6 +140,13 @@ hit field masked (and the error bit, when the search itself gives no error,
 since a counter error sets it). The counter model then checks the hit field
 and the error bit. Back-to-back ``COMMIT`` descriptors are therefore legal.
 
+A test may also rewrite a shared action record while keys of the live
+generation read it, which :doc:`interface` allows with either record seen.
+It puts the new record in ``sb.in_place_record`` under the action index and
+a cycle in ``sb.in_place_until``. A key accepted up to that cycle may show
+the epoch's record or the new one, and a later key only the new one.
+``scrub_action_race`` sets the cycle once the write's completion is seen.
+
 Models
 ------
 

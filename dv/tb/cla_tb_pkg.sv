@@ -1896,6 +1896,12 @@ package cla_tb_pkg;
     // One bit per key leaving the last tree: it took a depth-one leaf
     static bit depth_one_walks[$];
 
+    // Action records that the host rewrote while keys of the current epoch
+    // could read them. A key accepted up to in_place_until may see the
+    // epoch's record or the new one, and a later key only the new one.
+    bit [63:0] in_place_record[int];
+    longint in_place_until[int];
+
     function new(tb_model model_in);
       model = model_in;
       max_errors_shown = 20;
@@ -1905,6 +1911,8 @@ package cla_tb_pkg;
     function void reset();
       pending.delete();
       depth_one_walks.delete();
+      in_place_record.delete();
+      in_place_until.delete();
       last_epoch = 0;
       commits_done = 0;
       commits_rung = 0;
@@ -1999,6 +2007,15 @@ package cla_tb_pkg;
       for (int e = low; e <= commits_rung && e < model.epochs.size(); e++) begin
         if (e[0] != word[2]) continue;
         expected = model.lookup_info(item.hdr, item.tuser, e, info);
+        if (in_place_record.exists(info.counter) && !expected[1]) begin
+          result_bits_t fresh;
+          result_bits_t seen;
+          fresh = expected;
+          fresh[127:64] = in_place_record[info.counter];
+          seen = word & ~HIT_FIELD;
+          seen[1] = 1'b0;
+          if (item.accept_cycle > in_place_until[info.counter] || seen == fresh) expected = fresh;
+        end
         // The hit field, and the error bit of a counter error, are checked
         // against the counter model below
         compare = word & ~HIT_FIELD;
