@@ -118,14 +118,300 @@ task automatic test_ecc_scrub_part();
   ecc_expect_read(TBL_COUNTER, 0, 0, 1, pair, '0, 2'b00, "counter copy B after the scrub");
 endtask
 
+// ---------------------------------------------------------------------------
+// scrub_action_race: a host write and a scrub of one action word, with keys
+// reading that word in the cycles around both
+// ---------------------------------------------------------------------------
+// Keys come on every cycle and UPD_SHARE is 0, so the action memory is free
+// only in the key gaps we place. A gap of two cycles lets the action walk
+// finish one clean word, and a word with a single-bit error takes one gap to
+// read and one to write back. The walk therefore holds a known word while
+// the keys run without gaps.
+//
+// Action 0x40 + 4j is the raced word of step j and the word before it is a
+// marker. Both hold a single-bit error, and the two words after the raced
+// one stay clean, so that the walk can overrun a step by two words. With
+// the keys off every broken word, a scrub report is the only thing that
+// moves ECC_CORR_T of the actions, so a report tells us that the walk has
+// reached the marker. We then ring ACT_WR of a new raced record and place a
+// gap at a swept offset from the doorbell. Every third step also gets a gap
+// before the doorbell, so that the scrub has read the old word and waits
+// for its write-back when the host write arrives. Overflow entry e sends
+// keys with DP 100 + e to action 0x3f + e, and the keys around every gap
+// read the raced word and its neighbours.
+//
+// The record is rewritten while keys of the live generation read it, which
+// the host normally avoids. The scoreboard then takes the old or the new
+// record from keys accepted before the completion was seen, and only the new
+// one after it. A scrub write-back that overtook the host write leaves the
+// old record, which the later keys and the readback show.
+localparam int SAR_FIRST = 'h40;
+localparam int SAR_STEPS_MAX = 24;
+localparam int SAR_DP = 100;
+localparam int SAR_MISS_DP = 60000;
+localparam int SAR_SPACING = 64;
+localparam int SAR_READ_GAP = 32;
+localparam int SAR_UNIT_LIMIT = 300;
+
+int sar_words;
+int sar_open;
+
+// Key of the doorbell, far enough into the step for a gap placed LATENCY
+// cycles ahead of it
+function automatic int sar_doorbell();
+  return LATENCY + 32;
+endfunction
+
+function automatic int sar_miss_action();
+  return SAR_FIRST + 4 * SAR_STEPS_MAX + 8;
+endfunction
+
+// Words from the first marker up, overflow entry e for word 0x3f + e
+function automatic int sar_word(int entry);
+  return SAR_FIRST - 1 + entry;
+endfunction
+
+function automatic bit sar_broken(int entry);
+  return entry % 4 < 2;
+endfunction
+
+function automatic bit [63:0] sar_record(int word, bit fresh);
+  return {fresh ? 16'h0e30 : 16'h01d0, 16'(word), 32'h5a5a_0000 | 32'(word)};
+endfunction
+
+// Keys of entry e read action 0x3f + e, a few of them the neighbours
+function automatic key_item_t sar_key(int entry, int position, int gap);
+  int e;
+  e = entry;
+  if (entry >= 0 && position % 4 == 3 && entry + 1 < sar_words) e = entry + 1;
+  if (entry > 0 && position % 8 == 5) e = entry - 1;
+  return ecc_key(entry < 0 ? SAR_MISS_DP : SAR_DP + e, gap);
+endfunction
+
+// Polls until fewer than SAR_SPACING keys are queued, so that the next push
+// follows the queue without a gap of its own. Keys accepted after the raced
+// write's completion is seen must show the new record.
+task automatic sar_wait_low();
+  while (u_parser.pending() >= SAR_SPACING) begin
+    @(posedge clk);
+    if (sar_open >= 0 && cpl_expect.size() == 0 && sb.in_place_until[sar_open] > tb_env::cycle)
+      sb.in_place_until[sar_open] = tb_env::cycle;
+  end
+endtask
+
+// A two-cycle gap and enough keys behind it for the gap to pass the action
+// memory, and for a scrub report to show, before the next push
+task automatic sar_unit(int entry);
+  for (int i = 0; i < LATENCY + 2 * SAR_SPACING; i++)
+    u_parser.push(sar_key(entry, i, i == 0 ? 2 : 0));
+  sar_wait_low();
+endtask
+
+// Keys with no gap, at least the given number of them
+task automatic sar_hold(int entry, int count);
+  for (int done = 0; done < count; done += SAR_SPACING) begin
+    for (int i = 0; i < SAR_SPACING; i++) u_parser.push(sar_key(entry, i, 0));
+    sar_wait_low();
+  end
+endtask
+
+task automatic sar_table_count(output int count);
+  bit [31:0] value;
+  csr_read(CSR_ECC_CORR_T + 12'(8 * TBL_ACTION), value);
+  count = int'(value);
+endtask
+
+// Scrub reports of actions so far. A lookup that meets a corrected action
+// counts in both registers, a scrub only in ECC_CORR_T, so the keys must be
+// off the broken words while we read.
+task automatic sar_scrub_reports(output int reports);
+  bit [31:0] lookup_count;
+  sar_table_count(reports);
+  csr_read(CSR_ECC_CORR_CNT, lookup_count);
+  reports -= int'(lookup_count);
+endtask
+
+// Gaps with the keys off the broken words until the next marker reports
+task automatic sar_to_marker(output int gaps);
+  int count;
+  int count_start;
+  sar_hold(-1, 2 * LATENCY + SAR_SPACING);
+  sar_table_count(count_start);
+  count = count_start;
+  gaps = 0;
+  while (count == count_start && gaps < SAR_UNIT_LIMIT) begin
+    sar_unit(-1);
+    gaps++;
+    sar_table_count(count);
+  end
+endtask
+
+task automatic test_scrub_action_race();
+  int steps;
+  int meet;
+  int gaps;
+  int reports;
+  int reports_start;
+  int order_count[2][2];
+  int family_count[2];
+  bit report_at_read;
+  tb_rule none[$];
+
+  steps = OVF_ENTRIES / 4 < SAR_STEPS_MAX ? OVF_ENTRIES / 4 : SAR_STEPS_MAX;
+  if ($value$plusargs("SAR_STEPS=%d", gaps) && gaps < steps) steps = gaps;
+  sar_words = 4 * steps;
+  if (!$value$plusargs("SAR_MEET=%d", meet)) meet = 30 - (LATENCY - 7);
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  if (steps < 4) begin
+    check(1'b0, $sformatf("scrub_action_race: needs 16 overflow entries, the build has %0d",
+                          OVF_ENTRIES));
+    return;
+  end
+
+  // Actions first, markers and raced words with a single-bit error, then the
+  // bank in both generations
+  csr_write(CSR_UPD_SHARE, 0);
+  model.set_rules(none);
+  set_default_action(sar_miss_action());
+  submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", sar_miss_action(),
+                        sar_record(sar_miss_action(), 1'b1)));
+  for (int e = 0; e < sar_words; e++)
+    ecc_submit($sformatf("ACT_WR index=%0d rec=0x%016h", sar_word(e), sar_record(sar_word(e), 1'b0)),
+               sar_broken(e));
+  for (int g = 1; g >= 0; g--) begin
+    for (int e = 0; e < sar_words; e++)
+      submit_text($sformatf("OVF_WR tree=0 index=%0d id=%0d prio=1 DP=%0d act=%0d vis=1 gen=%0d", e,
+                            e + 1, SAR_DP + e, sar_word(e), g));
+    submit_text("COMMIT");
+    ring_wait_idle();
+  end
+  ecc_clear_counts();
+
+  // Keys on every cycle through the whole pipeline before the scrubber
+  // starts, so that the action walk waits at word 0 for the first gap
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_CONTINUOUS;
+  sar_open = -1;
+  sar_hold(-1, 2 * LATENCY + SAR_SPACING);
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+  foreach (order_count[i, j]) order_count[i][j] = 0;
+  family_count = '{0, 0};
+
+  // Words 0 to 0x3e are clean, so the first marker reports at gap 0x40 if a
+  // scrub reports when it reads, or at the next gap if when it writes back
+  sar_to_marker(gaps);
+  check(gaps == SAR_FIRST || gaps == SAR_FIRST + 1, $sformatf(
+        "scrub_action_race: the first marker reported after %0d gaps, expected %0d or %0d", gaps,
+        SAR_FIRST, SAR_FIRST + 1));
+  report_at_read = gaps == SAR_FIRST;
+  $display("scrub_action_race: first marker reported after %0d gaps", gaps);
+
+  for (int j = 0; j < steps; j++) begin
+    int entry;
+    int word;
+    int offset;
+    int gap;
+    bit read_first;
+    longint base;
+    entry = 4 * j + 1;
+    word = sar_word(entry);
+    read_first = j % 3 == 1;
+    offset = read_first ? meet + 2 * family_count[1] - steps / 3 : meet + family_count[0] - steps / 3;
+    gap = 1 + (j / 3) % 3;
+    family_count[read_first]++;
+
+    // The marker's write-back, then the raced word waits in the unit
+    if (j > 0) begin
+      sar_to_marker(gaps);
+      check(gaps <= 4 + !report_at_read, $sformatf(
+            "scrub_action_race: the marker before action %0d took %0d gaps", word, gaps));
+    end
+    if (report_at_read) sar_unit(-1);
+    sar_hold(-1, 2 * LATENCY + SAR_SPACING);
+    sar_scrub_reports(reports_start);
+
+    // Descriptor first, then the keys with the doorbell and the gap at the
+    // offset from it
+    submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", word, sar_record(word, 1'b1)));
+    sb.in_place_record[word] = sar_record(word, 1'b1);
+    sb.in_place_until[word] = longint'(1) << 62;
+    sar_open = word;
+    base = u_parser.sent + u_parser.pending();
+    for (int i = 0; i < sar_doorbell() + (offset > 0 ? offset : 0) + SAR_SPACING; i++) begin
+      int gap_here;
+      gap_here = 0;
+      if (read_first && i == SAR_READ_GAP) gap_here = 1;
+      if (i == sar_doorbell() + offset) gap_here = gap;
+      u_parser.push(sar_key(entry, i, gap_here));
+    end
+    while (u_parser.sent < base + sar_doorbell()) @(posedge clk);
+    ring_doorbell();
+
+    // Gaps until the write has completed. A scrub that the write cancelled
+    // reads the clean word in a later gap and reports nothing, and the two
+    // clean words after the raced one take any gap beyond that.
+    gaps = 0;
+    while (cpl_expect.size() > 0 && gaps++ < SAR_UNIT_LIMIT) sar_unit(entry);
+    check(cpl_expect.size() == 0, $sformatf(
+          "scrub_action_race: ACT_WR of action %0d not complete after %0d gaps", word, gaps));
+    sar_hold(-1, 2 * LATENCY + SAR_SPACING);
+    sar_open = -1;
+    sar_scrub_reports(reports);
+    order_count[read_first][reports > reports_start]++;
+    $display("scrub_action_race: action %0d rung at cycle %0d, gap of %0d at key %0d from it%s: %s",
+             word, tb_env::cycle, gap, offset, read_first ? " after a read gap" : "",
+             reports > reports_start ? "scrub first" : "host first");
+    check(reports - reports_start <= 1, $sformatf(
+          "scrub_action_race: %0d scrub reports for action %0d", reports - reports_start, word));
+  end
+
+  csr_write(CSR_SCRUB_CTRL, 0);
+  u_parser.flush();
+  wait_drain();
+  ecc_log_pull();
+
+  // Raced records as the host wrote them, the rest as loaded, all clean
+  for (int e = 0; e < sar_words; e++)
+    ecc_expect_read(TBL_ACTION, 0, 0, 0, sar_word(e), 512'(sar_record(sar_word(e), e % 4 == 1)),
+                    2'b00, "scrub_action_race");
+
+  // Log entries only of the broken words' single-bit errors
+  foreach (ecc_log[i]) begin
+    ecc_entry_t entry;
+    entry = ecc_log[i];
+    check((entry.code == LOGC_SCRUB_CORR || entry.code == LOGC_LOOKUP_CORR) &&
+          entry.table_code == TBL_ACTION && entry.index >= sar_word(0) &&
+          entry.index < sar_word(sar_words) && sar_broken(entry.index - sar_word(0)) &&
+          entry.syndrome == ecc_syndrome(64, 1),
+          $sformatf("scrub_action_race: log entry %s", ecc_entry_text(entry)));
+  end
+
+  $display("MEASURE scrub_action_race_host_first %0d", order_count[0][0] + order_count[1][0]);
+  $display("MEASURE scrub_action_race_scrub_first %0d", order_count[0][1] + order_count[1][1]);
+  $display("scrub_action_race: no read gap %0d host first, %0d scrub first; read gap %0d and %0d",
+           order_count[0][0], order_count[0][1], order_count[1][0], order_count[1][1]);
+  check(order_count[0][0] > 0 && order_count[0][1] > 0,
+        "scrub_action_race: the offsets without a read gap did not give both orders");
+endtask
+
 function automatic bit scrub_test_known(string name);
-  return name == "ecc_scrub_part";
+  return name == "ecc_scrub_part" || name == "scrub_action_race";
 endfunction
 
 initial begin
   wait (started);
   if (selected == "ecc_scrub_part") begin
     test_ecc_scrub_part();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "scrub_action_race") begin
+    test_scrub_action_race();
     finish_test();
   end
 end
