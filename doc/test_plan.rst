@@ -292,6 +292,9 @@ Test                        What it checks
 ``ecc_scrub_part``          The first part of that pass, on the same table and
                             keys: both copies of counter 0x600 corrected, each
                             within its bound, and no other log entry (below).
+``scrub_action_race``       Host rewrites of action records that keys read,
+                            each timed to the cycle against the scrub of the
+                            same record (below).
 ``key_profile_edges``       All eight profiles reprogrammed, profile 0
                             included, and keys choosing one at random: the key
                             packed against bit 511, one-bit fields, fields one
@@ -362,6 +365,58 @@ no ECC flag, and every lookup of generation 0 after the write must miss
 where the rule was. A scrub write-back that landed after the host write
 would bring back the old corrected word, and both checks would fail.
 
+The list runs the test on seed 87. For this release it was also run on the
+seeds below with ``make test TEST_LIST=<list>``, where the list repeats the
+test's line under each seed (``ecc_scrub_race_seed201 top 201
++MAX_CYCLES=4000000`` and so on) and ``TEST_TIMEOUT=2400``. On the default
+build seeds 301 to 307 ran from one list on two jobs, and the later seeds
+one to a list on one job, two lists at a time.
+
+========================================  ================  =====================
+Build                                     Seeds             Result
+========================================  ================  =====================
+``NUM_TREES=1 NODE_STAGES=20              87, 201 to 249    49 passed, seed 223
+BUCKET_STAGES=16``                                          timed out
+Default                                   301 to 313        13 passed
+========================================  ================  =====================
+
+Seed 223 timed out because the simulator met an internal fault three
+minutes into the run and started it again from time 0 in a much slower
+form, which printed nothing more before the time-out. Run again, the same
+seed met no fault and passed in 208 s, so the time-out comes from the
+simulator (see ``tools/README.rst``) and not from the design or the test.
+On the default build every seed wrote all four targets with the walk within
+two words of them (``MEASURE scrub_race_near 4``). The seeds took 8 to 10
+minutes each on a machine loaded by other jobs, so 37 of the 50 planned
+seeds did not run. The simulator started the run of seed 306 a second time
+about ten minutes in, for a reason that its files do not show, and the
+second run passed.
+
+One run of an earlier version of the test on the 20-level build returned
+an older action record for action 0x40 from result 7,066 on, and a rerun
+hit the watchdog. The design and test of the version that first recorded
+the failure passed on the 20-level build with seeds 85 to 92, so the
+failure was not reproduced and its cause is not known. Seed 87 of that
+version printed the same log twice, line for line, so two runs of one seed
+that end differently had either a change of design, test or seed between
+them, or a simulator fault in one of them. At one word per
+key gap the action and counter walks come to word 0x40 after about 7,500
+results, near where the results went wrong. By :doc:`interface` neither
+unit writes back a word that its scrub found clean, however, and a host
+write waits until the unit is free, so no path by which a scrub could change
+the record is known.
+
+Note that the scoreboard does not count the hit of a result that matches no
+epoch, so every later result on that counter copy then fails its hit check
+as well. An early form of ``scrub_action_race`` met this after one result
+that the test's own epochs could not place: 2,733 errors followed, and the
+20 that the log shows were all on the hit field of counter 64 copy B. A
+single wrong result therefore reads as wrong
+results "from result N on", and the failure above may have been one wrong
+action record. ``scrub_action_race`` (below) places scrubs and host writes
+of action records that keys read, with the keys in the cycles around them,
+and passes on both builds.
+
 Both orders of a scrub and a host write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -428,6 +483,81 @@ An earlier form of the test, with every target aimed two words early, also
 passed in longer runs: 200 action targets on the build of 20 levels (194
 host first, 6 scrub first) and 150 slot targets on the default build (72
 and 78).
+
+A scrub and a host write of an action that keys read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two tests above leave some interleavings out by construction. With keys
+in 119 of 120 cycles every memory is free once in 120 cycles, so a scrub's
+read, its write-back and the host write each land in a gap of their own,
+about 120 cycles from the next. Two of them never land in adjacent free
+cycles, and the host operation meets the scrub's read in the same cycle
+only by chance. ``ecc_scrub_race`` races visibility words only, and its
+action and counter walks pass the hot words 0x40 to 0x43 clean, with no
+write-back and no host write. ``scrub_host_race`` rewrites action words
+that no key reads.
+
+``scrub_action_race`` places these cases by hand on the action table. Keys
+come on every cycle and ``UPD_SHARE`` is 0, so the action memory is free
+only in key gaps that the test places, and the action walk holds its word
+between them. With gaps about 190 cycles apart, a gap of two cycles lets
+the walk finish one clean word, and a word with a single-bit error takes one
+gap for its read and one for its write-back. Action ``0x40 + 4j`` is the
+raced word of step ``j``. It and the marker word just before it hold a
+single-bit error, and the two words after it stay clean, so a step may
+overrun by two words. While the keys stay off every broken word, only a
+scrub report moves ``ECC_CORR_T`` of the actions, so the test gives single
+gaps until the marker reports and then knows that the walk holds the raced
+word unread. It rings ``ACT_WR`` of a new raced record and places a gap of
+one to three cycles at an offset from the doorbell. Every third step also
+gets a one-cycle gap before the doorbell, so that the scrub has read the old
+word and waits for its write-back when the host operation arrives. Overflow
+entry ``e`` sends keys with DP ``100 + e`` to action ``0x3f + e``, and keys
+in the cycles around every gap read the raced word and its neighbours.
+
+The offsets are swept one cycle apart across the point where the host
+operation reaches the unit together with the gap. We set that point from
+``LATENCY``: the gap reaches the action memory about ``LATENCY - 7`` cycles
+after it leaves the parser, and the descriptor reaches the unit about 30
+cycles after the doorbell (``+SAR_MEET`` moves it). An ``ECC_CORR_T`` count
+that a lookup did not also add to ``ECC_CORR_CNT`` is a scrub report, so the
+test reads both with the keys off the broken words and tells whether the
+scrub read the old word ("scrub first") or came after the host write ("host
+first"). Both orders must occur among the steps without a read gap. The
+first marker also shows when a scrub reports: it must report at gap 0x40 if
+a scrub reports at its read and at gap 0x41 if at its write-back, since the
+words below it are clean.
+
+The host writes a record that keys of the live generation read, which the
+host otherwise avoids, and :doc:`interface` lets such a key see the old or
+the new record. The scoreboard accepts either from keys accepted before the
+completion was seen and only the new record after it (:doc:`testbench`). A
+scrub write-back that overtook the host write would leave the old record,
+which the later keys and the readback at the end would show. The test also
+checks that every record reads back clean and that the log holds only
+``LOOKUP_CORR`` and ``SCRUB_CORR`` entries of broken words with the syndrome
+of the injected bit. It runs one step per four overflow entries, up to 24
+steps, and needs at least four.
+
+The test ran through ``make test TEST_LIST=<list>``, the list holding its
+line, on two builds:
+
+=============================  ==============  ===========  ====================  ======
+Build                          Offsets         Scrub first  Change between        Time
+                               without a read  / host       (scrub first, host
+                               gap (keys)      first        first)
+=============================  ==============  ===========  ====================  ======
+Default                        -35 to -20      6 / 10       -30 and -29           443 s
+``NUM_TREES=1 NODE_STAGES=20   -67 to -52      6 / 10       -62 and -61           115 s
+BUCKET_STAGES=16``
+=============================  ==============  ===========  ====================  ======
+
+On both builds the first marker reported at gap 0x41, so a scrub reports at
+its write-back, and the 8 steps with a read gap were all scrub first. Every
+result matched the model (53,707 on the default build, 64,685 on the
+other) and every record read back clean as last written. The times are wall
+times on a machine loaded by other jobs (load average near 20). The test
+was not run on the ``ipv6`` or eight-tree builds or in Verilator.
 
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
