@@ -402,8 +402,8 @@ for every instance of a module whose ports it has flattened, so the 256
 entries of the overflow bank (each with its SECDED encoder, syndrome and
 correction) and the node-count logic of 48 tree levels make up most of the
 model, and no option of the C++ compile changes that. Verilating the
-default build took 1,051 s under that load. Coverage builds
-compile at ``-O0``, the quickest to compile, and other builds at ``-O1``.
+default build took 1,051 s under that load. Every build compiles its fast
+code at ``-O1``, coverage builds included (see `Optimisation level`_).
 The driver starts a test as soon as its own testbench is built, ahead of
 builds that still wait for a job.
 
@@ -412,12 +412,12 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in
 Verilator and counts the cover points listed in
-``dv/tests/cover_points.txt``. It runs in two passes. The first builds
-``cla_tb`` on the build chosen by the usual parameters and runs the
-top-level tests named in ``COVERAGE_TOP`` (every ``top`` line of the list by
-default), so that this build, by far the largest, gets every job. The second
-builds the unit testbenches named in ``COVERAGE_UNITS`` (all eleven by
-default) and runs their tests. A unit testbench that takes a build parameter
+``dv/tests/cover_points.txt``. It runs in two passes on the coverage build
+(below). The first builds ``cla_tb`` and runs the top-level tests named in
+``COVERAGE_TOP`` (every ``top`` line of the list by default), so that this
+build, by far the largest, gets every job. The second builds the unit
+testbenches named in ``COVERAGE_UNITS`` (all eleven by default) and runs
+their tests. A unit testbench that takes a build parameter or a depth define
 gets the value of the build. Both passes use the seeds and plusargs of the
 test list and instrument with ``--coverage-line`` and ``--coverage-user``,
 and ``dv/tests/coverage.py`` merges the data with ``verilator_coverage``.
@@ -441,12 +441,82 @@ Tests whose length is a plusarg run a shorter form, set in
 are the same on fewer keys. Every other test runs as listed. The target is
 not in CI, because of its run time (see `Last measurement`_).
 
-We measure on ``NUM_TREES=1 OVF_ENTRIES=32``, because the C++ of the model
-grows with the number of instances and not with the RTL. That build has
-every RTL file of the default one (code kept only for larger builds by a
-generate condition has no points in it) and about a third of its C++. Note
-that on one tree every rule sits in the last tree, so the cover point of the
-full-wildcard rule says less on this build than it would on four trees.
+Coverage build
+~~~~~~~~~~~~~~
+
+The coverage build is ``COVERAGE_BUILD`` in the Makefile: the ``ipv4``
+layout with one tree of 12 levels and 8 stages, 32 overflow entries, and the
+table depths of the layout build (292 nodes per tree, 2,048 leaves, 512 rule
+slots and 2,048 actions). ``make coverage`` alone measures it, and build
+parameters given on the command line replace its values, as in ``make
+coverage NUM_TREES=4``.
+
+The depths are cut because a scrub pass walks every table word. At the full
+depths ``ecc_scrub_pass`` takes about two million cycles, which the
+instrumented model did not finish in hours. On the coverage build the same
+test passes in 491,563 cycles (``make test`` with the parameters of the
+coverage build, in the simulator).
+
+The depths add or remove no coverage point, apart from one form of the RAM
+wrapper. We verilated ``cla_tb`` with coverage on one tree at the full depths
+and at the depths of the coverage build, and compared the points that
+Verilator placed in ``rtl/`` by file, line and kind. The full depths have
+1,534 points, and the coverage build has the same ones and five more: the
+flop form of ``cla_ram_sp`` with a binary read address (lines 125 to 129),
+which only arrays that fall under 4,096 bits at the smaller depths use. The
+tiling of macros (the row decode and read select of both RAM wrappers) has
+its points at both depths, and the two constant functions that pick the
+macro and count its tiles are excluded. A build of two trees has the same
+1,539 points as one tree, with a third more C++ (180 MB against 135 MB), so
+the coverage build has one tree. Note that with one tree every pushed-up
+rule sits in the last tree, so ``c_wildcard_depth_one`` says less here than
+it would on four trees.
+
+Thirteen top-level tests and one unit test fail on the coverage build
+because its memories are smaller. Most write words past its depths (action
+0x1f00, node 200 of the last level, buckets from 64 up), which the command
+engine answers with a range error, and three set the fail-closed counter to
+0x1ffe, past its 2,048 counters, where the counter RAM wraps the index. They
+are listed with their reasons in ``dv/tests/known_failures.txt`` under the
+name of the coverage build, and like every failed run they add nothing to
+the figures.
+
+Optimisation level
+~~~~~~~~~~~~~~~~~~
+
+The instrumented model is compiled at ``COVERAGE_OPT`` (``-O1``) for its
+fast code and global files and at ``-O0`` for its slow code. We compared the
+levels on two unit tests of the coverage build, each built and run alone
+with the regression command of the coverage target, and on single files of
+the instrumented ``cla_tb``, compiled by hand with the flags of its
+makefile but without its precompiled header. The machine was loaded by other jobs, so processor seconds are
+given:
+
+=========================================  =========  =========  =========
+Processor seconds                          ``-O0``    ``-O1``    ``-O2``
+=========================================  =========  =========  =========
+``tree_random``: build                     319        1,042      not run
+``tree_random``: run                       46.1       5.4        not run
+``ctr_random``: build                      not run    93         147
+``ctr_random``: run                        not run    1.86       2.23
+``cla_tb`` testbench file (0.5 MB of C++)  10.4       19.6       35.8
+``cla_tb`` node-count file (0.8 MB)        6.8        6.2        8.4
+``cla_tb`` tree-level file (0.9 MB)        6.5        8.9        11.0
+=========================================  =========  =========  =========
+
+At ``-O1`` the tree unit test runs 8.5 times faster than at ``-O0``, and
+the design's C++ compiles in at most 40% more time. Only the testbench's
+large functions take about twice as long, and they are under half of the
+135 MB of ``cla_tb``. The top-level tests ran 100 to 1,300 s each at
+``-O0`` in the measurement before this one, so ``-O1`` shortens the whole
+run by far. ``-O2``
+compiles the testbench files in nearly twice the time of ``-O1`` and ran
+``ctr_random`` no faster. The build of ``tree_random`` at ``-O2`` was
+stopped after 18 minutes on its 11.5 MB testbench file, once ``ctr_random``
+had shown this. The coverage data does not depend on the level:
+``tree_random`` gave the same count on each of its 2,022 points at ``-O0``
+and ``-O1``, and ``ctr_random`` on each of its 302 points at ``-O1`` and
+``-O2``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -497,152 +567,146 @@ Cover point                    Counts
 Last measurement
 ~~~~~~~~~~~~~~~~
 
-The last measurement did not complete the target. It started ``make
-coverage NUM_TREES=1 OVF_ENTRIES=32 JOBS=3`` on a machine loaded well past
-its eight cores (load average 24 to 44). The instrumented ``cla_tb`` was 137
-MB of C++, verilated in 156 s and built in 1,531 s on three jobs. Its first
-five top-level tests ended as follows:
+The last measurement is of the coverage build. ``make coverage JOBS=3`` was
+started on a machine loaded well past its eight cores by other jobs (load
+average 21 to 38, falling to 6 at the end). Verilator made 132 MB of C++ in
+508 files from the instrumented ``cla_tb`` in 330 s, and its compile at
+``-O1`` took about 75 minutes of wall time, on three jobs and, for its last
+part, two more by hand in the same folder. Because the target would then
+have had too little time left, both passes were run by hand with the
+target's own regression commands, the top-level pass reusing the compiled
+model, and the data of both were merged with the target's command line of
+``dv/tests/coverage.py``. The unit pass ran on two jobs.
 
-=============================  ==============  ================================
-Test                           Seconds         Outcome
-=============================  ==============  ================================
-``commit_both_live``           92              Passed
-``scrub_host_race``            216             Passed
-``scrub_host_race_seed90``     177             Passed
-``throughput_200k``            157             Passed (20,000 keys)
-``host_write_rate_seed31``     370             Failed, three counter reads
-                                               never settled in the model
-=============================  ==============  ================================
+=================================  ========  ======  ======  =================
+Pass                               Tests     Passed  Failed  Wall time
+=================================  ========  ======  ======  =================
+Top-level, tests that pass in the  43        41      2       429 s, 3 jobs
+simulator on this build
+Top-level, known failures of this  13        see     see     see below
+build                                        below   below
+Unit tests                         65        63      2       2,922 s, 2 jobs
+=================================  ========  ======  ======  =================
 
-The three tests that walk a whole scrub pass (``ecc_scrub_pass``,
-``ecc_scrub_words`` and ``ecc_scrub_race``, about two million cycles each)
-were stopped unfinished after 50 minutes, in which each had had only 4 to 8
-minutes of processor time. At the 100 to 300 cycles per second that the
-instrumented model ran under that load, each would have needed hours. The
-target was stopped there. The unit pass was then run by hand with the
-target's own command, and all 65 unit tests passed in 2,124 s on three
-jobs. After that, the same build ran the top-level tests that reach the cover
-points of the corner cases, three at a time and with the command lines of
-the target. ``ecc_burst`` (602 s), ``ctr_repeat_hits`` (619 s),
-``builder_update_seed43`` (578 s), ``finding2_commit_backpressure`` (1,300
-s), ``finding12_back_to_back_commit`` (738 s) and ``key_profiles`` (367 s)
-passed. The other 42 top-level tests of the list did not run.
+The four failures are listed in ``dv/tests/known_failures.txt``. In the unit
+pass ``regs_header`` fails by design on every reduced-depth build, and
+``upd_opcodes`` writes past the depths of this build. In the top-level pass
+``ctr_read_clear_traffic`` and ``ovf_epochs`` fail in Verilator only (both
+pass in the simulator on this build). ``ctr_read_clear_traffic`` ends with
+three counter reads unsettled in the counter model and every result
+matched, as ``host_write_rate_seed31`` did on the earlier coverage build.
+``ovf_epochs`` ends two rounds with keys queued and 56 and 53 results
+missing. Its cause has not been found. ``ecc_scrub_pass`` passed in 352 s.
+The thirteen tests that fail by design on this build were run in the
+simulator (``make test`` with the build's parameters), where each failed as
+its entry in ``dv/tests/known_failures.txt`` says.
 
-With the data of the 65 unit tests and the ten top-level tests that
-passed, ``dv/tests/coverage.py`` gives:
+With the 104 runs that passed, ``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
 ======================  ======================  ======================
-Unit tests alone        99.2% (2640 of 2662)    95.4% (809 of 848)
-Top-level tests alone   94.2% (2505 of 2658)    91.1% (763 of 838)
-Both                    99.5% (2656 of 2670)    96.0% (814 of 848)
+Unit tests alone        97.7% (2608 of 2669)    93.3% (791 of 848)
+Top-level tests alone   98.4% (2626 of 2668)    94.4% (795 of 842)
+Both                    99.4% (2662 of 2677)    96.0% (814 of 848)
 ======================  ======================  ======================
 
-Together they are above the 90% target. Unit tests alone leave
-``cla_top.sv`` without points, which fails the target. The figures are lower
-bounds for the whole list, because more tests can only reach more points.
-By file:
+Both figures are above the 90% target, and every unit but the register
+block is above it for lines and for branches:
 
-======================  ===================  =================
-File                    Lines                Branches
-======================  ===================  =================
-cla_bkt.sv              100.0% (145 of 145)  100.0% (56 of 56)
-cla_bkt_stage.sv        100.0% (49 of 49)    100.0% (16 of 16)
-cla_csr.sv              97.9% (279 of 285)   86.6% (97 of 112)
-cla_csr_count.sv        100.0% (24 of 24)    62.5% (5 of 8)
-cla_ctr.sv              100.0% (245 of 245)  98.9% (89 of 90)
-cla_ecc.sv              96.7% (176 of 182)   92.6% (50 of 54)
-cla_gen.sv              100.0% (159 of 159)  100.0% (52 of 52)
-cla_key.sv              100.0% (41 of 41)    100.0% (4 of 4)
-cla_ovf.sv              100.0% (146 of 146)  100.0% (44 of 44)
-cla_ovf_entry.sv        100.0% (25 of 25)    100.0% (6 of 6)
-cla_ovf_syndrome.sv     100.0% (8 of 8)      100.0% (2 of 2)
-cla_res.sv              100.0% (153 of 153)  100.0% (38 of 38)
-cla_res_action.sv       100.0% (91 of 91)    100.0% (38 of 38)
-cla_rule_match.sv       100.0% (27 of 27)    no points
-cla_top.sv              100.0% (8 of 8)      no points
-cla_tree.sv             100.0% (175 of 175)  97.8% (45 of 46)
-cla_tree_count.sv       100.0% (95 of 95)    85.7% (12 of 14)
-cla_tree_leaf.sv        100.0% (75 of 75)    95.8% (23 of 24)
-cla_tree_level.sv       100.0% (195 of 195)  100.0% (46 of 46)
-cla_upd.sv              100.0% (16 of 16)    100.0% (8 of 8)
-cla_upd_cpl.sv          100.0% (178 of 178)  100.0% (62 of 62)
-cla_upd_exec.sv         99.4% (169 of 170)   97.4% (37 of 38)
-cla_upd_fetch.sv        98.8% (79 of 80)     96.9% (31 of 32)
-common/cla_delay.sv     100.0% (6 of 6)      100.0% (2 of 2)
-common/cla_ecc_enc.sv   100.0% (3 of 3)      no points
-common/cla_ecc_fix.sv   100.0% (6 of 6)      75.0% (3 of 4)
-common/cla_ecc_syn.sv   100.0% (3 of 3)      50.0% (1 of 2)
-common/cla_fifo.sv      100.0% (43 of 43)    96.9% (31 of 32)
-common/cla_ram_1r1w.sv  100.0% (11 of 11)    87.5% (7 of 8)
-common/cla_ram_sp.sv    100.0% (26 of 26)    90.0% (9 of 10)
-======================  ===================  =================
+============  ======================================  ======================  =====================
+Unit          Files                                   Lines                   Branches
+============  ======================================  ======================  =====================
+``cla_key``   ``cla_key``                             100.0% (41 of 41)       100.0% (4 of 4)
+``cla_gen``   ``cla_gen``                             100.0% (159 of 159)     100.0% (52 of 52)
+``cla_tree``  ``cla_tree``, ``_level``, ``_leaf``,    100.0% (548 of 548)     97.7% (129 of 132)
+              ``_count``
+``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (221 of 221)     100.0% (72 of 72)
+              ``cla_rule_match``
+``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (179 of 179)     100.0% (52 of 52)
+``cla_res``   ``cla_res``, ``_action``                100.0% (244 of 244)     100.0% (76 of 76)
+``cla_ctr``   ``cla_ctr``                             100.0% (245 of 245)     98.9% (89 of 90)
+``cla_upd``   ``cla_upd``, ``_fetch``, ``_exec``,     99.3% (443 of 446)      98.6% (138 of 140)
+              ``_cpl``
+``cla_ecc``   ``cla_ecc``                             96.7% (176 of 182)      92.6% (50 of 54)
+``cla_csr``   ``cla_csr``, ``_count``                 98.1% (303 of 309)      83.3% (100 of 120)
+``cla_top``   ``cla_top``                             100.0% (8 of 8)         no points
+Common        ``common/*``                            100.0% (95 of 95)       92.9% (52 of 56)
+============  ======================================  ======================  =====================
+
+The target itself would have failed on this data, for three reasons.
+``rtl/common/cla_ecc_syn.sv`` holds only continuous assignments, in
+which Verilator places no point, so the check that every design file has
+points fails on it (it needs an entry in the exclusions list). Three cover
+points were not reached (below). And four tests failed.
 
 The points left unreached, with their reasons:
 
-* ``cla_csr.sv``: clearing the lookup, hit and miss counters by a write
-  (lines 627 to 638 and the branches at 647 to 649). No test writes these
-  registers, and the register unit testbench ties the statistics inputs
-  low, so this is a gap in the tests. The other unreached branches are CSR
-  writes with some strobe bits low (``merge`` and the register fields at 527
-  to 584), a write answered ``SLVERR`` and the carry into the upper half of
-  a 64-bit count, which needs 2^32 events. The tests that write with
-  partial strobes and to unmapped addresses (``csr_first_cycle`` among
-  them) were not in this measurement.
-* ``cla_csr_count.sv``: the saturation of a 64-bit event count, which no
-  simulation can reach.
-* ``cla_ctr.sv`` (86), ``cla_ecc.sv`` (90 to 96 and 161 to 163) and
-  ``cla_tree_count.sv`` (199 and 200): an ``if`` or ``case`` arm whose body
-  is a ``return``. Verilator 5.052 counts no hit on such an arm, whether it
-  runs or not, as a small case of our own showed: a ``case`` of three
-  ``return`` arms called 21 times counted zero on every arm. These functions
-  do run in every scrub pass and lookup, so the points are lost to the tool.
-* ``cla_tree.sv`` (510) and ``cla_tree_leaf.sv`` (176): a node read that
-  names no level of the build, and a corrected leaf word on a walk that had
-  no correction before it. The tree unit tests reach every other line of
-  both files.
-* ``cla_upd_exec.sv``: the ``default`` arm of a state register whose four
-  states are all named, and ``run`` dropping in the one cycle between
-  ``S_IDLE`` and ``S_CHECK``. ``cla_upd_fetch.sv``: a flush while a read
-  address waits for ``arready``.
-* ``cla_ecc_fix.sv``, ``cla_ecc_syn.sv`` and ``cla_fifo.sv`` (186): branches
-  of assertion code that only unknown inputs or a broken FIFO take.
-  ``cla_ram_sp.sv`` and ``cla_ram_1r1w.sv``: the read of an address past the
-  array, which no unit issues.
+* ``cla_csr.sv`` 627 to 638 and the branches at 644 to 649: clearing the
+  lookup, hit and miss counts by a write, and the read of a count's low half
+  that latches its high half. No top-level test touches these registers,
+  and ``regs_header``, which reads every register, adds no data on this
+  build.
+* ``cla_csr.sv`` 527 to 584: the ``else`` arms of register fields written
+  with some strobe bits low, which only ``regs_header`` writes, for the same
+  reason.
+* ``cla_csr.sv`` 599 and ``cla_csr_count.sv`` 49, 64 and 80: the carry into
+  the upper half of a 64-bit count and its saturation, which need 2^32
+  events.
+* ``cla_ctr.sv`` 86, ``cla_ecc.sv`` 90 to 96 and 161 to 163, and
+  ``cla_tree_count.sv`` 199 and 200: an ``if`` or ``case`` arm whose body is
+  a ``return``. Verilator 5.052 counts no hit on such an arm whether it runs
+  or not, as a small case of our own showed, and these functions run in
+  every scrub pass and lookup. ``cla_ecc.sv`` 95 also has the arm of a
+  bank of no entries, which this build does not have.
+* ``cla_tree.sv`` 539: a readback of child bases that names no level of the
+  build.
+* ``cla_upd_exec.sv`` 181: the range check of a ``TBL_RD`` of a root, which
+  only ``upd_opcodes`` issues. Line 310 is the ``default`` arm of a state
+  register whose four states are all named, and the branch at 301 is
+  ``run`` low in ``S_CHECK``.
+* ``cla_upd_fetch.sv`` 161 and 162: a flush while a read address waits for
+  ``arready``.
+* ``cla_ecc_fix.sv`` 82 and ``cla_fifo.sv`` 186: assertion code that only
+  unknown inputs or a broken FIFO take. ``cla_ram_sp.sv`` 129 and
+  ``cla_ram_1r1w.sv`` 69: the read of an address past the array, which no
+  unit issues.
 
-The build of this measurement had the cover points but not yet the two
-edges at the end of ``finish_test``, and its copies of the scoreboard counts
-started from random values. A point of an invariant check could therefore
-show one false hit in the first cycle of a test, and ``c_counter_sums`` could
-not be reached at all. Below, a point counts as reached by a test only with
-two hits or more in that test, or with any hit for the points inside the
-design, which had neither fault. The target itself, with the fixed
-testbench, counts every hit.
+The cover points, read from the merged data:
 
 =============================  ===============================================
 Cover point                    Reached by (hits)
 =============================  ===============================================
-``c_commit_backpressure``      ``finding12_back_to_back_commit`` (1). Not
-                               ``commit_both_live``, which places its
-                               ``COMMIT`` while only generation 1 is held
-``c_ctr_hit_clear_hit``        ``ctr_repeat_hits`` (25)
-``c_wildcard_depth_one``       ``builder_update_seed43`` (1,711), the
-                               ``wildcard_push`` case
-``c_scrub_host_race``          ``scrub_host_race`` (5),
-                               ``scrub_host_race_seed90`` (6)
-``c_bucket_error_mid_burst``   ``ecc_burst`` (6,690)
-``c_result_generation``        ``builder_update_seed43`` (2,484),
-                               ``finding12_back_to_back_commit`` (1,165),
-                               ``finding2_commit_backpressure`` (790),
-                               ``commit_both_live`` (40)
-``c_result_order``             Every test, for example ``throughput_200k``
-                               (19,999)
-``c_interlock_checked``        ``builder_update_seed43`` (1,571),
-                               ``commit_both_live`` (8), ``scrub_host_race``
-                               (24), ``scrub_host_race_seed90`` (24)
-``c_counter_sums``             Not measured (see above)
+``c_commit_backpressure``      Not reached. It needs a ``COMMIT`` back to a
+                               generation whose keys from two commits before
+                               are still held by the consumer, which only
+                               ``finding12_back_to_back_commit`` makes, by
+                               the timing of its random stalls (once in the
+                               measurement at full depths, not in this one)
+``c_ctr_hit_clear_hit``        ``ctr_repeat_hits`` (20)
+``c_wildcard_depth_one``       ``builder_update_seed43`` (55)
+``c_scrub_host_race``          Not reached. ``scrub_host_race`` and
+                               ``scrub_host_race_seed90`` use actions 0x1f00
+                               and 0x1f01 and ``ecc_scrub_race`` buckets from
+                               64 up, past the depths of this build
+``c_bucket_error_mid_burst``   Not reached. ``ecc_burst`` fails on this build,
+                               because its fail-closed counter 0x1ffe is past
+                               the 2,048 counters
+``c_result_generation``        10 tests (13,244), among them
+                               ``finding12_back_to_back_commit`` and
+                               ``builder_update_seed43``
+``c_result_order``             34 tests (927,380)
+``c_interlock_checked``        12 tests (2,608), among them
+                               ``commit_both_live`` and ``ecc_scrub_rate``
+``c_counter_sums``             34 tests (one hit each)
 =============================  ===============================================
+
+Two of the three points that this build missed were reached at the full
+depths in the measurement before it: ``c_scrub_host_race`` by both
+``scrub_host_race`` tests and ``c_bucket_error_mid_burst`` by ``ecc_burst``.
+Setting the fail-closed counter of ``start_up`` from the build's counter
+count (it is 0x1ffe, the second last of 8K) would bring back ``ecc_burst``,
+``finding11_malformed`` and ``ovf_ecc_inject`` on this build.
 
 Builds in CI
 ------------
