@@ -9,8 +9,9 @@ testbenches. The command-engine tests are described in :doc:`test_plan_host`.
 Cover points are checked by the tests themselves: a test fails when the
 situation it exists for did not occur (for example, ``bkt_random`` fails
 unless it saw hits, misses, errors and ties). Line and branch coverage of
-``rtl/`` is measured by ``make coverage``, in which the unit tests and a few
-top-level tests run in Verilator (see `Coverage`_).
+``rtl/`` is measured by ``make coverage``, in which the unit tests and the
+top-level tests run in Verilator on a build of reduced table depths (see
+`Coverage`_).
 
 Every top-level lookup test also checks the counters: the hit field of every
 result, and at the end a ``CTR_RD`` of every counter the test reached, whose
@@ -195,7 +196,10 @@ Coverage
 The Coverage section of :doc:`testbench` describes what ``make coverage``
 runs, the files it leaves out and why, the cover points of the five corner
 cases of the requirements and of the four invariant checks, and the last
-figures with the tests that were run.
+figures with the tests that were run. Three corner-case cover points were
+not reached in that run: two because their tests need deeper memories than
+the coverage build has, and one that depends on the timing of random
+consumer stalls.
 
 Results
 -------
