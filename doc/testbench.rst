@@ -571,8 +571,9 @@ The last measurement is of the coverage build. ``make coverage JOBS=3`` was
 started on a machine loaded well past its eight cores by other jobs (load
 average 21 to 38, falling to 6 at the end). Verilator made 132 MB of C++ in
 508 files from the instrumented ``cla_tb`` in 330 s, and its compile at
-``-O1`` took about 75 minutes of wall time, on three jobs and, for its last
-part, two more by hand in the same folder. Because the target would then
+``-O1`` took 77 minutes of wall time, 13 of them stopped while the simulator
+runs below went ahead, on three jobs and, for its last part, two more by
+hand in the same folder. Because the target would then
 have had too little time left, both passes were run by hand with the
 target's own regression commands, the top-level pass reusing the compiled
 model, and the data of both were merged with the target's command line of
@@ -597,9 +598,9 @@ three counter reads unsettled in the counter model and every result
 matched, as ``host_write_rate_seed31`` did on the earlier coverage build.
 ``ovf_epochs`` ends two rounds with keys queued and 56 and 53 results
 missing. Its cause has not been found. ``ecc_scrub_pass`` passed in 352 s.
-The thirteen tests that fail by design on this build were run in the
-simulator (``make test`` with the build's parameters), where each failed as
-its entry in ``dv/tests/known_failures.txt`` says.
+All 56 top-level tests were first run in the simulator on this build, with
+the regression command of ``make test``: 43 passed, and the thirteen others
+failed as their entries in ``dv/tests/known_failures.txt`` say.
 
 With the 104 runs that passed, ``dv/tests/coverage.py`` gives:
 
