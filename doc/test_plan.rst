@@ -196,8 +196,8 @@ Coverage
 The Coverage section of :doc:`testbench` describes what ``make coverage``
 runs, the files it leaves out and why, the cover points of the five corner
 cases of the requirements and of the four invariant checks, and the last
-figures with the tests that were run. Three corner-case cover points were
-not reached in that run: two because their tests need deeper memories than
+figures with the tests that were run. Two corner-case cover points were
+not reached in that run: one because its tests need deeper memories than
 the coverage build has, and one that depends on the timing of random
 consumer stalls.
 

@@ -579,17 +579,18 @@ target's own regression commands, the top-level pass reusing the compiled
 model, and the data of both were merged with the target's command line of
 ``dv/tests/coverage.py``. The unit pass ran on two jobs.
 
-=================================  ========  ======  ======  =================
-Pass                               Tests     Passed  Failed  Wall time
-=================================  ========  ======  ======  =================
-Top-level, tests that pass in the  43        41      2       429 s, 3 jobs
+=================================  =====  ======  ======  ========  ===============
+Pass                               Tests  Passed  Failed  Not done  Wall time
+=================================  =====  ======  ======  ========  ===============
+Top-level, tests that pass in the  43     41      2       0         429 s, 3 jobs
 simulator on this build
-Top-level, known failures of this  13        see     see     see below
-build                                        below   below
-Unit tests                         65        63      2       2,922 s, 2 jobs
-=================================  ========  ======  ======  =================
+Top-level, known failures of this  13     2       4       7
+build
+Unit tests                         65     63      2       0         2,922 s, 2 jobs
+=================================  =====  ======  ======  ========  ===============
 
-The four failures are listed in ``dv/tests/known_failures.txt``. In the unit
+The four failures of the first and last rows are listed in
+``dv/tests/known_failures.txt``. In the unit
 pass ``regs_header`` fails by design on every reduced-depth build, and
 ``upd_opcodes`` writes past the depths of this build. In the top-level pass
 ``ctr_read_clear_traffic`` and ``ovf_epochs`` fail in Verilator only (both
@@ -598,11 +599,22 @@ three counter reads unsettled in the counter model and every result
 matched, as ``host_write_rate_seed31`` did on the earlier coverage build.
 ``ovf_epochs`` ends two rounds with keys queued and 56 and 53 results
 missing. Its cause has not been found. ``ecc_scrub_pass`` passed in 352 s.
+
 All 56 top-level tests were first run in the simulator on this build, with
 the regression command of ``make test``: 43 passed, and the thirteen others
-failed as their entries in ``dv/tests/known_failures.txt`` say.
+failed as their entries in ``dv/tests/known_failures.txt`` say. Of these,
+``finding11_malformed``,
+``host_write_rate_seed31`` and both ``scrub_host_race`` tests failed in
+Verilator as in the simulator (1,922 to 2,257 s each for the last three).
+``ecc_burst`` and ``ovf_ecc_inject`` were run by hand with the driver's
+command line and passed in Verilator, where the fail-closed counter past the
+counter depth did not trip ``a_base_current``, so their data is included,
+as the target would have taken it. In Verilator ``finding11_malformed``
+shows the same cause as wrong hit counts on counter 8190, and its
+``leaf_index`` case also names leaf 0x1fff, past the 2,048 leaves. The
+other seven had not ended when the measurement stopped.
 
-With the 104 runs that passed, ``dv/tests/coverage.py`` gives:
+With the 106 runs that passed, ``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
@@ -638,8 +650,8 @@ Common        ``common/*``                            100.0% (95 of 95)       92
 The target itself would have failed on this data, for three reasons.
 ``rtl/common/cla_ecc_syn.sv`` holds only continuous assignments, in
 which Verilator places no point, so the check that every design file has
-points fails on it (it needs an entry in the exclusions list). Three cover
-points were not reached (below). And four tests failed.
+points fails on it (it needs an entry in the exclusions list). Two cover
+points were not reached (below). And tests failed.
 
 The points left unreached, with their reasons:
 
@@ -690,24 +702,22 @@ Cover point                    Reached by (hits)
                                ``scrub_host_race_seed90`` use actions 0x1f00
                                and 0x1f01 and ``ecc_scrub_race`` buckets from
                                64 up, past the depths of this build
-``c_bucket_error_mid_burst``   Not reached. ``ecc_burst`` fails on this build,
-                               because its fail-closed counter 0x1ffe is past
-                               the 2,048 counters
+``c_bucket_error_mid_burst``   ``ecc_burst`` (6,674)
 ``c_result_generation``        10 tests (13,244), among them
                                ``finding12_back_to_back_commit`` and
                                ``builder_update_seed43``
-``c_result_order``             34 tests (927,380)
+``c_result_order``             36 tests (948,773)
 ``c_interlock_checked``        12 tests (2,608), among them
                                ``commit_both_live`` and ``ecc_scrub_rate``
-``c_counter_sums``             34 tests (one hit each)
+``c_counter_sums``             36 tests (one hit each)
 =============================  ===============================================
 
-Two of the three points that this build missed were reached at the full
-depths in the measurement before it: ``c_scrub_host_race`` by both
-``scrub_host_race`` tests and ``c_bucket_error_mid_burst`` by ``ecc_burst``.
-Setting the fail-closed counter of ``start_up`` from the build's counter
-count (it is 0x1ffe, the second last of 8K) would bring back ``ecc_burst``,
-``finding11_malformed`` and ``ovf_ecc_inject`` on this build.
+Both points that this build missed were reached at the full depths in the
+measurement before it, ``c_scrub_host_race`` by both ``scrub_host_race``
+tests. Setting the fail-closed counter of ``start_up`` from the build's
+counter count (it is 0x1ffe, the second last of 8K) would let
+``ecc_burst``, ``finding11_malformed`` and ``ovf_ecc_inject`` pass on this
+build in the simulator as well.
 
 Builds in CI
 ------------
