@@ -932,13 +932,13 @@ endtask
 // write finds a clean word and logs nothing. +RACE_TABLE picks the unit:
 // action words (default) or slot words of tree 0 stage 0, both near the start
 // of their walk. Every key reads bucket 0 of that stage through a leaf root
-// and one of two actions far above the targets, so that the scrubber finds
-// a free cycle of either memory only in a key gap.
+// and one of two actions far above the targets (0x1f00 and 0x1f01 of 8K), so
+// that the scrubber finds a free cycle of either memory only in a key gap.
 localparam int RACE_FIRST = 40;
 localparam int RACE_STEP = 8;
 localparam int RACE_DELAY_MAX = 240;
-localparam int RACE_MISS_ACTION = 'h1f00;
-localparam int RACE_HIT_ACTION = 'h1f01;
+localparam int RACE_MISS_ACTION = ACTION_COUNT - 256;
+localparam int RACE_HIT_ACTION = ACTION_COUNT - 255;
 localparam int RACE_WALK_LIMIT = 50000;
 
 bit race_feeding;
@@ -946,9 +946,11 @@ bit [63:0] race_log[$];
 int race_targets;
 int race_trace;
 int race_code = TBL_ACTION;
+int race_first;
+int race_step;
 
 function automatic int race_word(int target);
-  return RACE_FIRST + RACE_STEP * target;
+  return race_first + race_step * target;
 endfunction
 
 // Old and new contents differ in every line kind
@@ -1018,6 +1020,7 @@ task automatic test_scrub_host_race();
   bit [31:0] value;
   bit [511:0] data;
   bit [511:0] expected;
+  int limit;
   longint start;
 
   if (!$value$plusargs("RACE_TABLE=%s", table_name)) table_name = "action";
@@ -1030,12 +1033,24 @@ task automatic test_scrub_host_race();
   race_code = table_name == "slot" ? TBL_SLOT : TBL_ACTION;
   check(table_name == "action" || table_name == "slot", {
         "scrub_host_race: unknown +RACE_TABLE=", table_name});
-  check(race_word(race_targets - 1) < (race_code == TBL_SLOT ? BUCKETS : RACE_MISS_ACTION),
-        "scrub_host_race: targets past the last bucket or the miss action");
-  $display("scrub_host_race: targets are %s words", table_name);
 
   start_up();
   race_log.delete();
+
+  // Target spacing. A table too small for the usual spacing (the 64 buckets
+  // of a reduced-depth build) gets it halved until every target fits.
+  limit = race_code == TBL_SLOT ? BUCKETS : RACE_MISS_ACTION;
+  race_first = RACE_FIRST;
+  race_step = RACE_STEP;
+  while (race_word(race_targets - 1) >= limit && race_step > 1) begin
+    race_first /= 2;
+    race_step /= 2;
+  end
+  check(race_word(race_targets - 1) < limit,
+        "scrub_host_race: targets past the last bucket or the miss action");
+  $display("scrub_host_race: targets are %s words %0d to %0d", table_name, race_word(0),
+           race_word(race_targets - 1));
+
   // One rule on DP 80 behind a leaf root, so that every key reads its bucket
   rule = new();
   rule.id = 1;
