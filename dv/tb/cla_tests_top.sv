@@ -1262,16 +1262,23 @@ task automatic test_commit_both_live();
   live_push(new_rules, new_keys);
   live_expect(new_keys, old_keys, "with both generations held");
 
-  // Action records that only generation 1 reaches stay until it drains
+  // A second COMMIT, back to generation 1, while both stay held
+  model.set_rules(old_rules);
+  submit_commit();
+  ring_wait_idle();
+  host_gen_expect(1'b1, "commit_both_live: COMMIT with both generations held");
+  live_expect(new_keys, old_keys, "after the second COMMIT");
+
+  // Action records that only generation 0 reaches stay until it drains
   done = cpl_log.size();
   for (int a = 0; a < 8; a++) begin
     records[a] = {$urandom, $urandom};
-    submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", 16 + a, records[a]));
+    submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", 32 + a, records[a]));
   end
   ring_doorbell();
   repeat (LIVE_HOLD_CYCLES) @(posedge clk);
   check(cpl_log.size() == done, $sformatf(
-        "commit_both_live: %0d action writes completed with generation 1 keys held",
+        "commit_both_live: %0d action writes completed with generation 0 keys held",
         cpl_log.size() - done));
   live_expect(new_keys, old_keys, "after the writes waited");
 
@@ -1280,9 +1287,9 @@ task automatic test_commit_both_live();
   wait_drain();
   live_expect(0, 0, "after the drain");
   for (int a = 0; a < 8; a++) begin
-    host_read(TBL_ACTION, 0, 1'b0, 0, 16 + a, data);
+    host_read(TBL_ACTION, 0, 1'b0, 0, 32 + a, data);
     check(data[63:0] == records[a], $sformatf("commit_both_live: action %0d reads %016h, wrote %016h",
-                                              16 + a, data[63:0], records[a]));
+                                              32 + a, data[63:0], records[a]));
   end
 endtask
 
