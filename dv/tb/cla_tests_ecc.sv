@@ -656,12 +656,15 @@ task automatic test_ecc_scrub_words();
   int corrected[int];
   int uncorrectable[int];
   int extra;
+  int deep_index;
 
   start_up();
   ecc_log.delete();
   ecc_log_overflow = 1'b0;
   last_tree = NUM_TREES - 1;
   last_stage = BUCKET_STAGES - 1;
+  // Node 200 of the last level, wrapped into a build with a shorter level
+  deep_index = 200 % spec_level_depth(NODE_STAGES, NODE_STAGES - 1);
 
   // Single-bit errors, per-generation words in generation 1
   items.push_back(ecc_scrub_item(
@@ -777,14 +780,15 @@ task automatic test_ecc_scrub_words();
                   EW_NODE,
                   2,
                   $sformatf(
-                      "NODE_WR tree=0 level=%0d index=200 cut=DP:99 child=L,E", NODE_STAGES - 1
+                      "NODE_WR tree=0 level=%0d index=%0d cut=DP:99 child=L,E", NODE_STAGES - 1,
+                      deep_index
                   ),
                   0,
                   0,
                   NODE_STAGES - 1,
-                  200,
+                  deep_index,
                   ecc_loc(
-                      TBL_NODE, 0, NODE_STAGES - 1, -1, 200, -1)
+                      TBL_NODE, 0, NODE_STAGES - 1, -1, deep_index, -1)
                   ));
   items.push_back(ecc_scrub_item(
                   EW_LEAF,
@@ -1299,7 +1303,14 @@ endtask
 // generation 1, so that generation 0 stays the one it may write. Showing or
 // hiding the rule changes the results, so lookups as well as the readback
 // show whose word survived.
-localparam int RACE_SPACING = 64;
+//
+// A build of fewer than 256 buckets spreads the targets over all of them
+// and keeps generation 0 live for 1,000 cycles instead of 2,000. The walk
+// takes about 120 cycles a word, so with 21 buckets between targets it would
+// otherwise pass the next one before the test waits for it, and the wait
+// would last a whole scrub pass.
+localparam int RACE_SPACING = BUCKETS < 256 ? (BUCKETS - 1) / 3 : 64;
+localparam int RACE_LIVE_CYCLES = BUCKETS < 256 ? 1000 : 2000;
 
 // Cycles for the walk to reach a visibility word of generation 0 from the
 // start of the pass. Slot stage 0, which every key reads, gives one free cycle
@@ -1406,7 +1417,7 @@ task automatic test_ecc_scrub_race();
           "ecc_scrub_race: the walk did not reach bucket %0d within %0d cycles", word, RACE_WAIT));
     repeat ($urandom_range(240)) @(posedge clk);
 
-    // The rule hidden in generation 0, live for 2,000 cycles, then back to 1
+    // The rule hidden in generation 0, live for a while, then back to 1
     vis[0][target] = 1'b0;
     submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x0 gen=0", word));
     race_commit(vis[0]);
@@ -1414,7 +1425,7 @@ task automatic test_ecc_scrub_race();
              tb_env::cycle - start, found ? "with the scrubber within two words" : "timed out");
     ecc_expect_read(TBL_VIS, 0, 0, 0, word, '0, 2'b00, $sformatf(
                     "race %0d, VIS of bucket %0d generation 0", target, word));
-    repeat (2000) @(posedge clk);
+    repeat (RACE_LIVE_CYCLES) @(posedge clk);
     race_commit(vis[1]);
   end
   csr_write(CSR_SCRUB_CTRL, 0);
