@@ -249,7 +249,8 @@ endtask
 // ctr_tbl_rd: readback of each counter copy, and the refused reads
 // ---------------------------------------------------------------------------
 task automatic test_ctr_tbl_rd();
-  int indices[4] = '{CTR_HOT_A, CTR_HOT_B, CTR_MISS, 'h1234};
+  // Counter 0x1234, wrapped into a build with fewer counters
+  int indices[4] = '{CTR_HOT_A, CTR_HOT_B, CTR_MISS, 'h1234 % COUNTER_COUNT};
   bit [511:0] data;
 
   start_up();
@@ -291,9 +292,10 @@ task automatic test_ctr_tbl_rd();
   // Copy 2, and pairs past the last one, are refused
   ctr_refused($sformatf("TBL_RD table=COUNTER stage=2 index=5 addr=0x%0h", host_rdbk_addr),
               "TBL_RD of counter copy 2");
-  ctr_refused($sformatf("TBL_RD table=COUNTER stage=0 index=8192 addr=0x%0h", host_rdbk_addr),
-              "TBL_RD of counter 8192");
-  ctr_refused("CTR_RD ctr=8192 clear=1", "CTR_RD of counter 8192");
+  ctr_refused($sformatf("TBL_RD table=COUNTER stage=0 index=%0d addr=0x%0h", COUNTER_COUNT,
+                        host_rdbk_addr), $sformatf("TBL_RD of counter %0d", COUNTER_COUNT));
+  ctr_refused($sformatf("CTR_RD ctr=%0d clear=1", COUNTER_COUNT), $sformatf(
+              "CTR_RD of counter %0d", COUNTER_COUNT));
 endtask
 
 // A descriptor refused with RANGE: the ring halts with one log entry, and the

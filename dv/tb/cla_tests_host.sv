@@ -304,9 +304,12 @@ task automatic test_host_opcodes();
   int last_index;
   int last_stage;
   int last_bucket;
+  int vis_bucket;
   zero = '0;
 
-  // Trees and the last word of each table in this build
+  // Trees and the last word of each table in this build. The lone
+  // visibility write goes to bucket 0x123, or to that index wrapped into a
+  // build with fewer buckets.
   tree_a = 1 % NUM_TREES;
   tree_b = 2 % NUM_TREES;
   tree_c = NUM_TREES - 1;
@@ -314,6 +317,7 @@ task automatic test_host_opcodes();
   last_index = spec_level_depth(NODE_STAGES, last_level) - 1;
   last_stage = BUCKET_STAGES - 1;
   last_bucket = BUCKETS - 1;
+  vis_bucket = 'h123 % BUCKETS;
 
   start_up();
   csr_write(CSR_INT_STATUS, 32'h3f);
@@ -328,17 +332,17 @@ task automatic test_host_opcodes();
   both = host_parse($sformatf(
       "NODE_WR tree=%0d level=%0d index=%0d cut=SA:0x80000000 child=L,I nbase=9:0x0ab lbase=0x1ffe gen=1",
       tree_b, last_level, last_index));
-  leaf = host_parse($sformatf("LEAF_WR tree=%0d index=0x1fff bucket=%0d mask=0x00a5", tree_c,
-                              last_bucket));
+  leaf = host_parse($sformatf("LEAF_WR tree=%0d index=%0d bucket=%0d mask=0x00a5", tree_c,
+                              LEAF_COUNT - 1, last_bucket));
   slot = host_parse($sformatf(
       "RULE_WR tree=%0d stage=%0d bucket=%0d id=77 prio=3 SA=10.1.2.0/23 DA=192.168.7.9/32 proto=17 SP=1000-2000 DP=53 flags=0x02/0x06 act=0x1abc",
       tree_a, last_stage, last_bucket));
-  vis = host_parse($sformatf("RULE_WR tree=%0d bucket=0x123 vis=0x5a gen=1", tree_a));
+  vis = host_parse($sformatf("RULE_WR tree=%0d bucket=%0d vis=0x5a gen=1", tree_a, vis_bucket));
   slot_vis = host_parse($sformatf(
       "RULE_WR tree=%0d stage=0 bucket=0x010 id=65535 prio=65534 DP=1-65535 act=1 vis=0x81 gen=1",
       tree_b));
   root = host_parse($sformatf("ROOT_WR tree=%0d root=7:0x1b3 gen=1", tree_c));
-  action = host_parse("ACT_WR index=0x1fff rec=0x0123456789abcdef");
+  action = host_parse($sformatf("ACT_WR index=%0d rec=0x0123456789abcdef", ACTION_COUNT - 1));
   ring_submit(host_parse("NOP"));
   ring_submit(content);
   ring_submit(base);
@@ -363,19 +367,19 @@ task automatic test_host_opcodes();
                    "NODE of a both write");
   host_expect_word(1, tree_b, 1'b1, last_level, last_index, host_expected(both, 1),
                    "BASE of a both write");
-  host_expect_word(2, tree_c, 1'b0, 0, 'h1fff, host_expected(leaf, 2), "LEAF");
+  host_expect_word(2, tree_c, 1'b0, 0, LEAF_COUNT - 1, host_expected(leaf, 2), "LEAF");
   host_expect_word(4, tree_a, 1'b0, last_stage, last_bucket, host_expected(slot, 4), "SLOT only");
   host_expect_word(5, tree_a, 1'b1, last_stage, last_bucket, zero, "VIS untouched by a slot write");
-  host_expect_word(5, tree_a, 1'b1, 0, 'h123, host_expected(vis, 5), "VIS only");
-  host_expect_word(5, tree_a, 1'b0, 0, 'h123, zero, "VIS of generation 0 untouched");
+  host_expect_word(5, tree_a, 1'b1, 0, vis_bucket, host_expected(vis, 5), "VIS only");
+  host_expect_word(5, tree_a, 1'b0, 0, vis_bucket, zero, "VIS of generation 0 untouched");
   for (int s = 0; s < BUCKET_STAGES; s++)
-    host_expect_word(4, tree_a, 1'b0, s, 'h123, zero, $sformatf("SLOT stage %0d untouched by VIS",
-                                                                 s));
+    host_expect_word(4, tree_a, 1'b0, s, vis_bucket, zero, $sformatf(
+                     "SLOT stage %0d untouched by VIS", s));
   host_expect_word(4, tree_b, 1'b0, 0, 'h010, host_expected(slot_vis, 4), "SLOT of a both write");
   host_expect_word(5, tree_b, 1'b1, 0, 'h010, host_expected(slot_vis, 5), "VIS of a both write");
   host_expect_word(3, tree_c, 1'b1, 0, 0, host_expected(root, 3), "ROOT generation 1");
   host_expect_word(3, tree_c, 1'b0, 0, 0, zero, "ROOT generation 0 untouched");
-  host_expect_word(6, 0, 1'b0, 0, 'h1fff, host_expected(action, 6), "ACTION");
+  host_expect_word(6, 0, 1'b0, 0, ACTION_COUNT - 1, host_expected(action, 6), "ACTION");
 
   // COMMIT, then generation 0 is the writable one
   ring_submit(host_parse("COMMIT"));
@@ -401,7 +405,7 @@ task automatic test_host_opcodes();
     host_expect_word(TBL_OVF, 0, 1'b0, 0, 2, zero, "OVF entry next to it");
   end
   host_expect_word(TBL_COUNTER, 0, 1'b0, 0, 2, zero, "COUNTER copy A");
-  host_expect_word(TBL_COUNTER, 0, 1'b0, 1, 'h1fff, zero, "COUNTER copy B");
+  host_expect_word(TBL_COUNTER, 0, 1'b0, 1, COUNTER_COUNT - 1, zero, "COUNTER copy B");
   earlier = cpl_log.size();
   ring_submit(host_parse("CTR_RD ctr=0x0002 clear=1"));
   ring_submit(host_parse("NOP"));
@@ -563,10 +567,10 @@ task automatic test_host_errors();
   // low bits alias bucket 0.
   bucket_wrap = 1;
   while (bucket_wrap < BUCKETS) bucket_wrap = 2 * bucket_wrap;
-  items.push_back(host_error("LEAF_WR tree=0 index=0x2010 bucket=5 mask=0x1", STS_RANGE, 0, 2, 0, 0,
-                             0, 'h10));
+  items.push_back(host_error($sformatf("LEAF_WR tree=0 index=%0d bucket=5 mask=0x1",
+                                       LEAF_COUNT + 'h10), STS_RANGE, 0, 2, 0, 0, 0, 'h10));
   items.push_back(host_error("LEAF_WR tree=0 index=0xffff bucket=5 mask=0x1", STS_RANGE, 0, 2, 0, 0,
-                             0, 'h1fff));
+                             0, LEAF_COUNT - 1));
   items.push_back(host_error($sformatf(
                   "RULE_WR tree=0 stage=%0d bucket=0 id=99 prio=0 act=7", BUCKET_STAGES),
                   STS_RANGE, 0, 4, 0, 0, 0, 0));
@@ -578,8 +582,8 @@ task automatic test_host_errors();
                                        bucket_wrap), STS_RANGE, 0, 4, 0, 0, 0, 0));
   items.push_back(host_error($sformatf("RULE_WR tree=0 bucket=%0d vis=0 gen=1", bucket_wrap),
                              STS_RANGE, 0, 5, 0, 1, 0, 0));
-  items.push_back(host_error("ACT_WR index=8199 rec=0x1111222233334444", STS_RANGE, 0, 6, 0, 0, 0,
-                             7));
+  items.push_back(host_error($sformatf("ACT_WR index=%0d rec=0x1111222233334444",
+                                       ACTION_COUNT + 7), STS_RANGE, 0, 6, 0, 0, 0, 7));
 
   // Table code, neither flag, readback address
   items.push_back(host_error($sformatf("TBL_RD table=10 tree=0 index=0x10 addr=0x%0h",
@@ -1021,9 +1025,19 @@ task automatic test_host_write_rate();
   int share;
   int blocks;
   int ctr_reads;
+  int action_span;
+  int leaf_span;
+  int bucket_first;
   longint stream_start;
   longint keys_start;
   longint stalls_start;
+
+  // Actions from 1000, leaves from 256 and buckets from 100, all above the
+  // table's words. A build with smaller memories takes fewer of them, and
+  // its buckets from the middle up.
+  action_span = ACTION_COUNT - 1002 < 3000 ? ACTION_COUNT - 1002 : 3000;
+  leaf_span = LEAF_COUNT - 256 < 4000 ? LEAF_COUNT - 256 : 4000;
+  bucket_first = BUCKETS / 2 < 100 ? BUCKETS / 2 : 100;
 
   if (!$value$plusargs("UPD_SHARE=%d", share)) share = 32;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 200;
@@ -1059,13 +1073,15 @@ task automatic test_host_write_rate();
       int n;
       n = 9 * b + i;
       case (i % 3)
-        0: ring_submit(host_parse($sformatf("ACT_WR index=%0d rec=0x%016h", 1000 + n % 3000,
+        0: ring_submit(host_parse($sformatf("ACT_WR index=%0d rec=0x%016h", 1000 + n % action_span,
                                             {$urandom, $urandom})));
         1: ring_submit(host_parse($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x1",
-                                            256 + n % 4000, 100 + n % (BUCKETS - 100))));
+                                            256 + n % leaf_span,
+                                            bucket_first + n % (BUCKETS - bucket_first))));
         default:
         ring_submit(host_parse($sformatf("RULE_WR tree=0 stage=%0d bucket=%0d id=%0d prio=1 DP=7 act=7",
-                                         n % BUCKET_STAGES, 100 + n % (BUCKETS - 100), 5000 + n)));
+                                         n % BUCKET_STAGES,
+                                         bucket_first + n % (BUCKETS - bucket_first), 5000 + n)));
       endcase
       if (i == 4) ring_doorbell();
     end

@@ -704,7 +704,10 @@ task automatic test_finding11_malformed();
   cases.push_back(malformed(
                   "leaf_index",
                   '{
-                      "NODE_WR tree=0 level=0 index=0 cut=DP:1000 child=L,L lbase=0x1fff gen=1",
+                      $sformatf(
+                          "NODE_WR tree=0 level=0 index=0 cut=DP:1000 child=L,L lbase=%0d gen=1",
+                          LEAF_COUNT - 1
+                      ),
                       "ROOT_WR tree=0 root=0:0 gen=1"
                   },
                   0,
