@@ -1301,6 +1301,13 @@ module cla_upd_tb #(
     logic [31:0] data;
     longint unsigned rdbk;
     string key;
+    int unsigned mid_node;
+    int unsigned mid_bucket;
+
+    // Node 100 of level 3 and bucket 77, wrapped into a build with smaller
+    // tables
+    mid_node   = 100 % spec_level_depth(3);
+    mid_bucket = 77 % spec_buckets();
 
     // Nothing is fetched before the memory clear ends
     ring_setup(16, 16, 0);
@@ -1317,11 +1324,11 @@ module cla_upd_tb #(
     post(make_desc(OP_NODE_WR, 1 % NUM_TREES, 0, 3, 1, 1, 0));
     post(make_desc(
          OP_NODE_WR, tree_mid, NODE_STAGES - 1, spec_level_depth(NODE_STAGES - 1) - 1, 1, 0, 1));
-    post(make_desc(OP_NODE_WR, tree_last, 3, 100, 1, 1, 1));
+    post(make_desc(OP_NODE_WR, tree_last, 3, mid_node, 1, 1, 1));
     post(make_desc(OP_LEAF_WR, tree_last, 0, SPEC_LEAVES - 1, 0, 1, 0));
     post(make_desc(OP_RULE_WR, 1 % NUM_TREES, BUCKET_STAGES - 1, spec_buckets() - 1, 1, 1, 0));
     post(make_desc(OP_RULE_WR, tree_mid, 0, 12, 1, 0, 1));
-    post(make_desc(OP_RULE_WR, tree_last, 1, 77, 1, 1, 1));
+    post(make_desc(OP_RULE_WR, tree_last, 1, mid_bucket, 1, 1, 1));
     post(make_desc(OP_ROOT_WR, tree_last, 0, 0, 1, 0, 0));
     if (OVF_ENTRIES > 0) begin
       post(make_desc(OP_OVF_WR, 0, 0, 0, 1, 1, 0));
@@ -1340,12 +1347,12 @@ module cla_upd_tb #(
     rdbk = 64'h0000_0003_0000_0040;
     for (int t = 0; t <= 8; t++) begin
       if (t == TBL_OVF && OVF_ENTRIES == 0) continue;
-      d = make_read(table_e'(t), tree_last, t inside {TBL_SLOT, TBL_COUNTER} ? 1 : 3, 100, 1,
-                    rdbk + 64 * t);
+      d = make_read(table_e'(t), tree_last, t inside {TBL_SLOT, TBL_COUNTER} ? 1 : 3, mid_node,
+                    1, rdbk + 64 * t);
       case (t)
         TBL_LEAF: d.hdr.index = 16'(SPEC_LEAVES - 1);
         TBL_ACTION: d.hdr.index = 16'(SPEC_ACTIONS - 1);
-        TBL_VIS, TBL_SLOT: d.hdr.index = 77;
+        TBL_VIS, TBL_SLOT: d.hdr.index = 16'(mid_bucket);
         TBL_ROOT: d.hdr.index = 0;
         TBL_OVF: d.hdr.index = 16'(OVF_ENTRIES - 1);
         TBL_COUNTER: d.hdr.index = 2;
