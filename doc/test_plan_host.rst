@@ -23,6 +23,13 @@ down from ``NUM_TREES - 1``. Level depths and ``BUCKETS`` come from the
 formulas in :doc:`interface` (``spec_level_depth`` and ``spec_buckets`` in
 the testbench package). With one tree, for example, every tree number in
 ``host_opcodes`` becomes 0, and the last node word is index 230 of level 19.
+Leaf, action and counter indices follow the depth defines of the build
+(``LEAF_COUNT`` and ``ACTION_COUNT`` in the testbench package). An index
+that a test names at the full depths and that does not depend on them, such
+as the visibility write to bucket 0x123 in ``host_opcodes``, is taken modulo
+the depth, and the write stream of ``host_write_rate`` uses fewer actions
+and leaves and the upper half of the buckets on a build with smaller
+memories.
 
 Tests
 -----
