@@ -309,7 +309,9 @@ clean:
 # The top-level tests run first, on their own, so that their build gets every
 # job. Tests whose length is a plusarg run a shorter form here
 # (COVERAGE_PLUSARGS); every other test runs as listed. COVERAGE_OPT is the
-# compiler's optimisation level for the instrumented models.
+# compiler's optimisation level for the instrumented models. A build may take
+# four hours, because the instrumented cla_tb is about 130 MB of C++, which
+# compiled at about 1 MB a minute on two jobs of a loaded machine.
 
 COVERAGE_BUILD         ?= PROFILE=ipv4 NUM_TREES=1 NODE_STAGES=12 BUCKET_STAGES=8 OVF_ENTRIES=32 \
 	NODES_PER_TREE=292 LEAVES_PER_TREE=2048 RULE_SLOTS=512 ACTIONS=2048
@@ -321,7 +323,7 @@ COVERAGE_UNITS         ?= key res common bkt ovf ctr tree gen ecc upd regs
 COVERAGE_TOP           ?= all
 COVERAGE_PLUSARGS      ?= throughput_200k:+KEYS=20000 ecc_scrub_rate:+KEYS=20000
 COVERAGE_POINTS        := dv/tests/cover_points.txt
-COVERAGE_BUILD_TIMEOUT ?= 7200
+COVERAGE_BUILD_TIMEOUT ?= 14400
 COVERAGE_TEST_TIMEOUT  ?= 7200
 COVERAGE_DIR           := build/coverage/$(BUILD_NAME)
 COVERAGE_TOP_TESTS      = $(shell awk -v top=" $(COVERAGE_TOP) " \
