@@ -32,6 +32,33 @@ module cla_regs_tb #(
 
   localparam int unsigned PROFILE_CODE = LAYOUT_NAME == "min" ? 0 : LAYOUT_NAME == "ipv4" ? 1 : 2;
 
+  // The header gives the depths of the specification (4K nodes per tree, 8K
+  // leaves, 48K slots and 8K actions). A build that shrinks them with the
+  // depth defines is compared with those figures instead of its own, while
+  // its BUILD2 must report the buckets of its own slot count.
+`ifdef CLA_NODES_PER_TREE
+  localparam int unsigned HEADER_NODES = 4096;
+`else
+  localparam int unsigned HEADER_NODES = NODES_PER_TREE;
+`endif
+`ifdef CLA_LEAVES_PER_TREE
+  localparam int unsigned HEADER_LEAVES = 8192;
+`else
+  localparam int unsigned HEADER_LEAVES = LEAVES_PER_TREE;
+`endif
+`ifdef CLA_RULE_SLOTS
+  localparam int unsigned HEADER_SLOTS = 49152;
+  localparam int unsigned BUILD_SLOTS = `CLA_RULE_SLOTS;
+`else
+  localparam int unsigned HEADER_SLOTS = RULE_SLOTS;
+  localparam int unsigned BUILD_SLOTS = 49152;
+`endif
+`ifdef CLA_ACTIONS
+  localparam int unsigned HEADER_ACTIONS = 8192;
+`else
+  localparam int unsigned HEADER_ACTIONS = ACTIONS;
+`endif
+
   logic clk;
   logic rst_n;
   int unsigned checks;
@@ -344,10 +371,10 @@ module cla_regs_tb #(
     expect_header("CLA_NUM_TABLES", NUM_TABLES);
     expect_header("CLA_CTR_COPY_A", CTR_COPY_A);
     expect_header("CLA_CTR_COPY_B", CTR_COPY_B);
-    expect_header("CLA_NODES_PER_TREE", NODES_PER_TREE);
-    expect_header("CLA_LEAVES_PER_TREE", LEAVES_PER_TREE);
-    expect_header("CLA_RULE_SLOTS", RULE_SLOTS);
-    expect_header("CLA_ACTIONS", ACTIONS);
+    expect_header("CLA_NODES_PER_TREE", HEADER_NODES);
+    expect_header("CLA_LEAVES_PER_TREE", HEADER_LEAVES);
+    expect_header("CLA_RULE_SLOTS", HEADER_SLOTS);
+    expect_header("CLA_ACTIONS", HEADER_ACTIONS);
     expect_header("CLA_DESC_BYTES", DESC_BYTES);
     expect_header("CLA_CPL_BYTES", CPL_BYTES);
     expect_header("CLA_RDBK_BYTES", RDBK_BYTES);
@@ -484,7 +511,7 @@ module cla_regs_tb #(
     check((build1 >> header("CLA_BUILD1_LATENCY_SHIFT") & header("CLA_BUILD1_LATENCY_MASK"
           )) == spec_latency(), $sformatf("BUILD1 LATENCY 0x%08h", build1));
     check((build2 >> header("CLA_BUILD2_BUCKETS_SHIFT") & header("CLA_BUILD2_BUCKETS_MASK"
-          )) == 49152 / (NUM_TREES * BUCKET_STAGES), "BUILD2 BUCKETS");
+          )) == BUILD_SLOTS / (NUM_TREES * BUCKET_STAGES), "BUILD2 BUCKETS");
     check((build2 >> header("CLA_BUILD2_FIFO_DEPTH_SHIFT") & header("CLA_BUILD2_FIFO_DEPTH_MASK"
           )) == spec_fifo_depth(), "BUILD2 FIFO depth");
 
