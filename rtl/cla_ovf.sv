@@ -231,15 +231,15 @@ module cla_ovf
     // encoder sits on the write bus. A scrub then only corrects in its check
     // cycle and encodes on the way back.
     logic              op_writes;
+    logic [       1:0] op_vis;
     logic [       1:0] flip;
     logic              scrub_r;
-    logic              write_slot_r;
-    logic [       1:0] write_vis_r;
     logic [SLOT_W-1:0] write_data_r;
     logic [       1:0] write_vis_data_r;
     logic [       1:0] write_flip_r;
 
     assign op_writes = !i_acc_op.read && !i_acc_op.scrub;
+    assign op_vis = {2{op_writes && i_acc_op.write_b}} & {i_acc_op.gen, !i_acc_op.gen};
 
     // Injected errors flip stored bit 0, or bits 0 and 1
     assign flip[0]   = i_acc_op.inject == INJECT_SINGLE || i_acc_op.inject == INJECT_DOUBLE;
@@ -361,9 +361,6 @@ module cla_ovf
       read_vis_r  <= read_vis;
       if (acc_load) begin
         scrub_r          <= i_acc_op.scrub;
-        write_slot_r     <= op_writes && i_acc_op.write_a;
-        write_vis_r[0]   <= op_writes && i_acc_op.write_b && !i_acc_op.gen;
-        write_vis_r[1]   <= op_writes && i_acc_op.write_b && i_acc_op.gen;
         write_data_r     <= i_acc_op.data_a[SLOT_W-1:0];
         write_vis_data_r <= {2{i_acc_op.data_b[0]}};
         write_flip_r     <= flip;
@@ -371,8 +368,6 @@ module cla_ovf
       end else if (state_r == ACC_READ && scrub_r && i_acc_cancel) begin
         ret_r.cancelled <= 1'b1;
       end else if (state_r == ACC_CHECK) begin
-        write_slot_r     <= scrub_r && slot_back;
-        write_vis_r      <= scrub_r ? vis_back : 2'b00;
         write_data_r     <= read_data;
         write_vis_data_r <= read_vis_bit;
         write_flip_r     <= 2'b00;
@@ -387,7 +382,6 @@ module cla_ovf
     // -------------------------------------------------------------------------
     // Entries
     // -------------------------------------------------------------------------
-    logic                                                 writing;
     logic       [        SLOT_WORD_W-1:0]                 bus_slot_word;
     logic       [ecc_check_w(SLOT_W)-1:0]                 bus_slot_syndrome;
     logic       [                    1:0][VIS_WORD_W-1:0] bus_vis_word;
@@ -396,8 +390,6 @@ module cla_ovf
     logic       [                    1:0][VIS_WORD_W-1:0] entry_vis_word    [OVF_ENTRIES];
     candidate_t                                           entry_best        [OVF_ENTRIES];
     fault_t                                               entry_fault       [OVF_ENTRIES];
-
-    assign writing = state_r == ACC_WRITE || state_r == ACC_WRITE_BACK;
 
     logic [        SLOT_WORD_W-1:0]                 write_slot_word;
     logic [        SLOT_WORD_W-1:0]                 slot_flip;
@@ -444,12 +436,36 @@ module cla_ovf
       key_r <= i_key;
     end
 
+    // Every entry registers its own write enables a cycle ahead of the write.
+    // Taken from select_r, the enable of some 450 flops sat behind a select
+    // line that also drives the read mux.
     for (genvar e = 0; e < OVF_ENTRIES; e++) begin : g_entry
+      logic       write_slot_r;
+      logic [1:0] write_vis_r;
       logic       write_slot;
       logic [1:0] write_vis;
 
-      assign write_slot = select_r[e] && (clearing_r || (writing && write_slot_r));
-      assign write_vis  = {2{select_r[e]}} & ({2{clearing_r}} | ({2{writing}} & write_vis_r));
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          write_slot_r <= e == 0;
+          write_vis_r  <= {2{e == 0}};
+        end else if (clearing_r) begin
+          write_slot_r <= select_next[e];
+          write_vis_r  <= {2{select_next[e]}};
+        end else if (acc_load) begin
+          write_slot_r <= select_load[e] && op_writes && i_acc_op.write_a;
+          write_vis_r  <= {2{select_load[e]}} & op_vis;
+        end else if (state_r == ACC_CHECK) begin
+          write_slot_r <= select_r[e] && scrub_r && slot_back;
+          write_vis_r  <= {2{select_r[e] && scrub_r}} & vis_back;
+        end else begin
+          write_slot_r <= 1'b0;
+          write_vis_r  <= 2'b00;
+        end
+      end
+
+      assign write_slot = write_slot_r;
+      assign write_vis  = write_vis_r;
 
       logic                    hit;
       logic [      PRIO_W-1:0] prio;
@@ -578,10 +594,34 @@ module cla_ovf
         select_r
     ));
 
+    // Write enables of all entries
+    logic [OVF_ENTRIES-1:0] enable_slot;
+    logic [OVF_ENTRIES-1:0] enable_vis_0;
+    logic [OVF_ENTRIES-1:0] enable_vis_1;
+
+    for (genvar e = 0; e < OVF_ENTRIES; e++) begin : g_check_enable
+      assign enable_slot[e]  = g_entry[e].write_slot;
+      assign enable_vis_0[e] = g_entry[e].write_vis[0];
+      assign enable_vis_1[e] = g_entry[e].write_vis[1];
+    end
+
+    // An entry writes only in a write step or the clear, and only while selected
+    a_write_when_selected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (enable_slot | enable_vis_0 | enable_vis_1) != '0 |->
+        (clearing_r || state_r == ACC_WRITE || state_r == ACC_WRITE_BACK) &&
+        ((enable_slot | enable_vis_0 | enable_vis_1) & ~select_r) == '0);
+
+    // The clear writes the whole selected entry
+    a_clear_writes_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        clearing_r |-> enable_slot == select_r &&
+        enable_vis_0 == select_r && enable_vis_1 == select_r);
+
     // A host write of visibility touches its own generation only
     a_vis_own_gen :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        acc_load && op_writes |=> write_vis_r == (
+        acc_load && op_writes |=> {|enable_vis_1, |enable_vis_0} == (
         $past(
         i_acc_op.write_b
     ) ? 2'b01 << $past(
@@ -590,7 +630,7 @@ module cla_ovf
 
     a_no_write_back_uncorrectable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r == ACC_WRITE_BACK |-> !(write_slot_r && $past(
+        state_r == ACC_WRITE_BACK |-> !((|enable_slot) && $past(
         read_uncorrectable
     )));
 
