@@ -70,11 +70,20 @@ module cla_bkt
   logic                     holds_leaf;
   logic                     bad_bucket;
   logic [BUCKET_STAGES-1:0] stage_select;
+  logic                     lookup_any;
+  logic                     stage_0_claim;
 
   assign bucket_ok = i_in.bucket < BUCKET_W'(BUCKETS);
   assign holds_leaf = i_in.valid && i_in.hit && !i_in.error && bucket_ok;
   assign bad_bucket = i_in.valid && i_in.hit && !i_in.error && !bucket_ok;
   assign stage_select = holds_leaf ? i_in.slot_mask[BUCKET_STAGES-1:0] : '0;
+
+  // The RAMs at B0 take their address select and the free-cycle rule from the
+  // raw hit and mask bits. A lookup with an error or a bad bucket then keeps
+  // the RAM from an access for a cycle without reading it, and the bucket
+  // compare stays off the address pins.
+  assign lookup_any = i_in.valid && i_in.hit;
+  assign stage_0_claim = lookup_any && i_in.slot_mask[0];
 
   if (BUCKET_STAGES < MASK_W) begin : g_mask_unused
     // Mask bits past the last stage are ignored
@@ -109,7 +118,7 @@ module cla_bkt
 
   acc_state_e                     acc_state_r;
   logic                           acc_to_vis_r;
-  logic                           acc_slot_write_r;
+  logic     [BUCKET_STAGES-1:0]   acc_stage_touch_r;
   logic     [BUCKET_STAGES-1:0]   acc_stage_write_r;
   logic                           acc_vis_write_r;
   logic                           acc_read_r;
@@ -117,7 +126,6 @@ module cla_bkt
   logic                           acc_writeback_r;
   logic     [  STAGE_SEL_W-1:0]   acc_stage_r;
   logic                           acc_gen_r;
-  logic     [       ADDR_W-1:0]   acc_index_r;
   logic     [  SLOT_WORD_W-1:0]   acc_slot_word_r;
   logic     [   VIS_WORD_W-1:0]   acc_vis_word_r;
   acc_ret_t                       ret_r;
@@ -209,14 +217,11 @@ module cla_bkt
   always_ff @(posedge i_clk) begin
     if (acc_load) begin
       acc_to_vis_r     <= i_acc_op.table_sel == TBL_VIS;
-      acc_slot_write_r <= i_acc_op.table_sel == TBL_SLOT && i_acc_op.write_a;
       acc_vis_write_r  <= i_acc_op.write_b;
       acc_read_r       <= i_acc_op.read || i_acc_op.scrub;
       acc_stage_r      <= i_acc_op.stage[STAGE_SEL_W-1:0];
       acc_gen_r        <= i_acc_op.gen;
-      acc_index_r      <= i_acc_op.index[ADDR_W-1:0];
     end else if (acc_state_r == ACC_ENCODE) begin
-      acc_slot_write_r <= !acc_to_vis_r;
       acc_vis_write_r  <= acc_to_vis_r;
       acc_read_r       <= 1'b0;
     end
@@ -238,6 +243,20 @@ module cla_bkt
     end
   end
 
+  // Slot RAM that the op touches, one bit a stage. A scrub's write-back goes
+  // to the RAM it read, so the flags hold until the next load.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_stage_touch_r <= '0;
+    end else if (acc_load) begin
+      for (int j = 0; j < BUCKET_STAGES; j++) begin
+        acc_stage_touch_r[j] <= i_acc_op.table_sel == TBL_SLOT &&
+            (i_acc_op.write_a || i_acc_op.read || i_acc_op.scrub) &&
+            i_acc_op.stage[STAGE_SEL_W-1:0] == STAGE_SEL_W'(j);
+      end
+    end
+  end
+
   // Slot write flag of each stage, low from reset until the clear is done
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,10 +273,41 @@ module cla_bkt
     end
   end
 
+  // Address of the clear or the access, one register per RAM (stages, then
+  // the two visibility RAMs). During the clear each one steps with the
+  // counter. After it, a register loads the op's index only for an op that
+  // touches its RAM, so synthesis keeps the copies apart and no register
+  // drives the address select of every RAM.
+  localparam int unsigned RAMS = BUCKET_STAGES + 2;
+
+  logic [  ADDR_W-1:0] other_addr_r[RAMS];
+  logic [    RAMS-1:0] other_load;
+  logic [  ADDR_W-1:0] clear_addr_next;
+
+  assign clear_addr_next = clear_addr_r + 1'b1;
+
+  always_comb begin
+    for (int j = 0; j < BUCKET_STAGES; j++) begin
+      other_load[j] = i_acc_op.table_sel == TBL_SLOT &&
+          i_acc_op.stage[STAGE_SEL_W-1:0] == STAGE_SEL_W'(j);
+    end
+    for (int g = 0; g < 2; g++) begin
+      other_load[BUCKET_STAGES+g] = (i_acc_op.table_sel == TBL_VIS || i_acc_op.write_b) &&
+          i_acc_op.gen == 1'(g);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < RAMS; r++) begin
+      if (!i_rst_n) other_addr_r[r] <= '0;
+      else if (clearing_r) other_addr_r[r] <= clear_addr_next;
+      else if (acc_load && other_load[r]) other_addr_r[r] <= i_acc_op.index[ADDR_W-1:0];
+    end
+  end
+
   // Free-cycle rule
-  logic [BUCKET_STAGES-1:0] stage_lookup_read;
+  logic [BUCKET_STAGES-1:0] stage_claim;
   logic                     vis_lookup_read;
-  logic                     slot_touch;
   logic                     slot_free;
   logic                     vis_read_touch;
   logic                     vis_free;
@@ -265,20 +315,19 @@ module cla_bkt
   logic [              1:0] vis_apply;
 
   assign vis_lookup_read = holds_leaf;
-  assign slot_touch = !acc_to_vis_r && (acc_slot_write_r || acc_read_r);
-  assign slot_free = !stage_lookup_read[acc_stage_r];
+  assign slot_free = (acc_stage_touch_r & stage_claim) == '0;
   assign vis_read_touch = acc_to_vis_r && acc_read_r;
 
   // A visibility read shares the syndrome path with the lookup's read, so it
   // needs a cycle without any visibility read. A write needs only its SRAM.
-  assign vis_free = vis_read_touch ? !vis_lookup_read : !(vis_lookup_read && i_in.gen == acc_gen_r);
+  assign vis_free = vis_read_touch ? !lookup_any : !(lookup_any && i_in.gen == acc_gen_r);
 
   assign acc_apply = acc_state_r == ACC_WAIT
-                     && (!slot_touch || slot_free)
+                     && slot_free
                      && (!(acc_vis_write_r || vis_read_touch) || vis_free);
 
   for (genvar j = 0; j < BUCKET_STAGES; j++) begin : g_stage_apply
-    assign stage_apply[j] = acc_apply && slot_touch && acc_stage_r == STAGE_SEL_W'(j);
+    assign stage_apply[j] = acc_apply && acc_stage_touch_r[j];
   end
 
   for (genvar g = 0; g < 2; g++) begin : g_vis_apply
@@ -334,14 +383,15 @@ module cla_bkt
     logic                  ram_cs;
     logic                  ram_we;
     logic                  lookup_read;
+    logic                  lookup_claim;
     logic [    ADDR_W-1:0] ram_addr;
     logic [VIS_WORD_W-1:0] ram_wdata;
 
     assign lookup_read = vis_lookup_read && i_in.gen == 1'(g);
+    assign lookup_claim = lookup_any && i_in.gen == 1'(g);
     assign ram_cs = clearing_r || lookup_read || vis_apply[g];
     assign ram_we = clearing_r || (vis_apply[g] && acc_vis_write_r);
-    assign ram_addr = clearing_r ? clear_addr_r
-                                 : (lookup_read ? i_in.bucket[ADDR_W-1:0] : acc_index_r);
+    assign ram_addr = lookup_claim ? i_in.bucket[ADDR_W-1:0] : other_addr_r[BUCKET_STAGES+g];
     assign ram_wdata = clearing_r ? '0 : acc_vis_word_r;
 
     cla_ram_sp #(
@@ -361,6 +411,10 @@ module cla_bkt
     a_one_user :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(lookup_read && vis_apply[g]) && !(clearing_r && (lookup_read || vis_apply[g])));
+
+    a_claim_no_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lookup_claim |-> !vis_apply[g] && !clearing_r);
 `endif
   end
 
@@ -493,12 +547,12 @@ module cla_bkt
         .i_visible           (head_visible_r[j]),
         .i_prev              (chain[j]),
         .o_best              (chain[j+1]),
-        .o_lookup_read       (stage_lookup_read[j]),
+        .i_claim             (stage_0_claim),
+        .o_claim             (stage_claim[j]),
         .i_clear             (clearing_r),
-        .i_clear_addr        (clear_addr_r),
+        .i_other_addr        (other_addr_r[j]),
         .i_acc_apply         (stage_apply[j]),
         .i_acc_write         (acc_stage_write_r[j]),
-        .i_acc_addr          (acc_index_r),
         .i_acc_word          (acc_slot_word_r),
         .o_read_data         (stage_read_data[j]),
         .o_read_corrected    (stage_read_corrected[j]),
@@ -539,6 +593,25 @@ module cla_bkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_valid |-> $onehot({i_acc_op.read, i_acc_op.write_a || i_acc_op.write_b, i_acc_op.scrub})
                       && !(i_acc_op.table_sel == TBL_VIS && i_acc_op.write_a));
+
+  // Every RAM that an op reaches holds the op's index
+  logic [ADDR_W-1:0] check_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (acc_load) check_index_r <= i_acc_op.index[ADDR_W-1:0];
+  end
+
+  for (genvar j = 0; j < BUCKET_STAGES; j++) begin : g_check_stage_addr
+    a_stage_address :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_apply[j] |-> other_addr_r[j] == check_index_r);
+  end
+
+  for (genvar g = 0; g < 2; g++) begin : g_check_vis_addr
+    a_vis_address :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        vis_apply[g] |-> g_vis[g].ram_addr == check_index_r);
+  end
 
   a_malformed_is_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid && i_in.malformed |-> i_in.error);

@@ -26,13 +26,14 @@ module cla_bkt_stage
     input  logic                    i_visible,
     input  best_t                   i_prev,
     output best_t                   o_best,
-    output logic                    o_lookup_read,
+    // Stage 0 only: raw hit and mask of the lookup at B0
+    input  logic                    i_claim,
+    output logic                    o_claim,
     // Memory clear and table access
     input  logic                    i_clear,
-    input  logic  [     ADDR_W-1:0] i_clear_addr,
+    input  logic  [     ADDR_W-1:0] i_other_addr,
     input  logic                    i_acc_apply,
     input  logic                    i_acc_write,
-    input  logic  [     ADDR_W-1:0] i_acc_addr,
     input  logic  [SLOT_WORD_W-1:0] i_acc_word,
     output logic  [     SLOT_W-1:0] o_read_data,
     output logic                    o_read_corrected,
@@ -70,7 +71,21 @@ module cla_bkt_stage
   assign merge_select  = select_line[SELECT_DEPTH];
   assign visible       = visible_line[STAGE];
 
-  assign o_lookup_read = lookup_read;
+  // Cycles in which a lookup may hold the RAM. Stage 0 takes the raw bits
+  // from the unit, a later stage its registered select.
+  logic claim;
+
+  if (STAGE == 0) begin : g_first_claim
+    assign claim = i_claim;
+  end else begin : g_line_claim
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_claim;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_claim = i_claim;
+    assign claim = lookup_read;
+  end
+
+  assign o_claim = claim;
 
   // Slot SRAM
   logic                   ram_cs;
@@ -81,7 +96,7 @@ module cla_bkt_stage
 
   assign ram_cs = i_clear || lookup_read || i_acc_apply;
   assign ram_we = i_clear || (i_acc_apply && i_acc_write);
-  assign ram_addr = i_clear ? i_clear_addr : (lookup_read ? i_bucket : i_acc_addr);
+  assign ram_addr = claim ? i_bucket : i_other_addr;
 
   // The zero word of the clear comes from the write flag, which stays low
   // while the clear runs. The flag is this stage's own register, so the one
@@ -232,6 +247,12 @@ module cla_bkt_stage
   a_hit_without_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_best.valid |-> !(o_best.hit && o_best.error));
+
+  a_claim_covers_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_read |-> claim);
+
+  a_claim_no_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim |-> !i_acc_apply && !i_clear);
 
   a_no_write_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !i_acc_write);
