@@ -104,8 +104,9 @@ module cla_bkt_stage
   assign ram_wdata = i_acc_word & {SLOT_WORD_W{i_acc_write}};
 
   cla_ram_sp #(
-      .WIDTH(SLOT_WORD_W),
-      .DEPTH(DEPTH)
+      .WIDTH    (SLOT_WORD_W),
+      .DEPTH    (DEPTH),
+      .ROW_GATES(1'b1)
   ) u_ram (
       .i_clk  (i_clk),
       .i_cs   (ram_cs),

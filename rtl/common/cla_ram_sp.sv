@@ -11,12 +11,15 @@
 // registers the read address and selects the word after the edge, as a macro
 // does, so a later write to the word last read shows on o_rdata. A macro
 // output keeps the old word. READ_ONE_HOT keeps that address one-hot, which
-// moves the decode ahead of the register.
+// moves the decode ahead of the register. ROW_GATES gives every macro row its
+// own address and write enable, masked by the row's decode, for an array whose
+// address arrives late.
 module cla_ram_sp #(
     parameter  int unsigned WIDTH        = 32,
     parameter  int unsigned DEPTH        = 256,
     parameter  bit          WRITE_ADDR   = 1'b0,
     parameter  bit          READ_ONE_HOT = 1'b0,
+    parameter  bit          ROW_GATES    = 1'b0,
     localparam int unsigned ADDR_W       = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -141,6 +144,8 @@ module cla_ram_sp #(
     logic [MACRO_AW-1:0] macro_addr;
     logic [   PAD_W-1:0] wdata;
     logic [    ROWS-1:0] row_cs;
+    logic [MACRO_AW-1:0] row_addr   [ROWS];
+    logic [    ROWS-1:0] row_we;
     // Columns past WIDTH are written with zeros and never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [   PAD_W-1:0] row_rdata  [ROWS];
@@ -160,8 +165,10 @@ module cla_ram_sp #(
 
     // Row decode and read select
     if (ROWS == 1) begin : g_one_row
-      assign row_cs  = i_cs;
-      assign o_rdata = row_rdata[0][WIDTH-1:0];
+      assign row_cs      = i_cs;
+      assign row_addr[0] = macro_addr;
+      assign row_we      = i_we;
+      assign o_rdata     = row_rdata[0][WIDTH-1:0];
     end else begin : g_rows
       localparam int unsigned ROW_W = ADDR_W - MACRO_AW;
 
@@ -174,6 +181,20 @@ module cla_ram_sp #(
       for (genvar r = 0; r < ROWS; r++) begin : g_cs
         assign row_hot[r] = row == ROW_W'(r);
         assign row_cs[r]  = i_cs && row_hot[r];
+      end
+
+      // One shared address and write enable reached all ROWS * COLS macros,
+      // some 50 pins on one small gate in the bucket stages. A masked copy per
+      // row differs from its neighbours, so synthesis keeps them apart. A
+      // macro ignores both pins while its chip select is low.
+      for (genvar r = 0; r < ROWS; r++) begin : g_row_pins
+        if (ROW_GATES) begin : g_gated
+          assign row_addr[r] = macro_addr & {MACRO_AW{row_hot[r]}};
+          assign row_we[r]   = i_we && row_hot[r];
+        end else begin : g_shared
+          assign row_addr[r] = macro_addr;
+          assign row_we[r]   = i_we;
+        end
       end
 
       // The read row is kept one-hot, as the chip selects decode it anyway.
@@ -198,8 +219,8 @@ module cla_ram_sp #(
           fakeram7_2048x39 u_macro (
               .clk    (i_clk),
               .ce_in  (row_cs[r]),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
+              .we_in  (row_we[r]),
+              .addr_in(row_addr[r]),
               .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
               .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
           );
@@ -207,8 +228,8 @@ module cla_ram_sp #(
           fakeram7_256x256 u_macro (
               .clk    (i_clk),
               .ce_in  (row_cs[r]),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
+              .we_in  (row_we[r]),
+              .addr_in(row_addr[r]),
               .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
               .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
           );
@@ -216,8 +237,8 @@ module cla_ram_sp #(
           fakeram7_256x34 u_macro (
               .clk    (i_clk),
               .ce_in  (row_cs[r]),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
+              .we_in  (row_we[r]),
+              .addr_in(row_addr[r]),
               .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
               .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
           );
@@ -225,8 +246,8 @@ module cla_ram_sp #(
           fakeram7_256x32 u_macro (
               .clk    (i_clk),
               .ce_in  (row_cs[r]),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
+              .we_in  (row_we[r]),
+              .addr_in(row_addr[r]),
               .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
               .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
           );
@@ -234,8 +255,8 @@ module cla_ram_sp #(
           fakeram7_128x64 u_macro (
               .clk    (i_clk),
               .ce_in  (row_cs[r]),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
+              .we_in  (row_we[r]),
+              .addr_in(row_addr[r]),
               .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
               .rd_out (row_rdata[r][c*MACRO_W+:MACRO_W])
           );
