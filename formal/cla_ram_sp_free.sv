@@ -9,6 +9,7 @@ module cla_ram_sp #(
     parameter  int unsigned DEPTH        = 256,
     parameter  bit          WRITE_ADDR   = 1'b0,
     parameter  bit          READ_ONE_HOT = 1'b0,
+    parameter  bit          ROW_GATES    = 1'b0,
     localparam int unsigned ADDR_W       = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
