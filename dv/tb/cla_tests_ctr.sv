@@ -501,7 +501,7 @@ endfunction
 function automatic int count_expected(int which, longint r);
   longint cleared;
   cleared = -1;
-  foreach (count_clear_edges[which][i])
+  for (int i = 0; i < count_clear_edges[which].size(); i++)
     if (count_clear_edges[which][i] < r && count_clear_edges[which][i] > cleared)
       cleared = count_clear_edges[which][i];
   return count_events_by(which, r) - (cleared < 0 ? 0 : count_events_by(which, cleared));
