@@ -156,64 +156,71 @@ Build  Command                                               Paths of the larges
        BUCKET_STAGES=2 OVF_ENTRIES=512``                     access bus and scrub returns of all 19 units
 =====  ====================================================  =====================================================
 
-Both ran with ``JOBS=3``, each twice, on the RTL before and after the tree
-changes described below.
+The last round of runs, on the RTL after the tree changes described below
+under Tree paths of build 1, left two failures: the overflow bank of build 1
+(-115.5 ps) and the bucket unit of build 2 (-1,403.2 ps), with the scrubber of
+build 2 between -4.2 ps and +108.4 ps from one run to the next. We then
+changed the bank, the bucket unit, the RAM wrapper and the scrubber, as
+described below, and ran build 2 twice and build 1 once on the new RTL, all
+with ``JOBS=3``. Build 1 ran on the RTL of the second attempt of build 2.
+"Before" is the last run of the previous round. Our processor times are user
+plus system time, and the machine's load average stayed between 18 and 36
+during these runs.
 
-=========================================  ======================  ======================  ======================  ======================
-Figure                                     Build 1, before         Build 1, after          Build 2, before         Build 2, after
-=========================================  ======================  ======================  ======================  ======================
-Cells                                      2,866,777               2,897,289               1,156,874               1,167,830
-Registers                                  419,470                 427,972                 219,494                 222,804
-Area                                       1,618,640 um\ :sup:`2`  1,623,070 um\ :sup:`2`  1,062,350 um\ :sup:`2`  1,063,941 um\ :sup:`2`
-Worst setup slack, layout estimate         +52 ps                  +48 ps                  +8 ps                   +25 ps
-Worst setup slack, ideal clock             -217.2 ps               -115.5 ps               -1,436.8 ps             -1,403.2 ps
-Total negative slack, ideal clock          -672.0 ps               -49,713.3 ps            -4,611,370.5 ps         -4,292,215.5 ps
-Failing endpoints, ideal clock             29                      456                     7,105                   7,104
-Processor time                             1,233 s                 1,231 s                 579 s                   579 s
-Wall time                                  67 min, stopped         27 min                  52 min                  15 min
-Peak memory                                8.9 GB                  9.1 GB                  3.6 GB                  3.8 GB
-=========================================  ======================  ======================  ======================  ======================
-
-The first runs of both builds shared the machine with jobs that kept the load
-average between 25 and 40, and the second runs met a load of 8 to 14. The
-first run of build 1 wrote its netlist, the reports and the list of every
-failing endpoint, and was then stopped by the machine's out-of-memory killer
-while it wrote the group reports, after 9 of the 20 groups. Every endpoint in its failing list belongs to the tree, so the
-groups it did not report (n/r below) met the clock. Every run meets the clock
-by the layout estimate, and ``make synth`` fails all four on the ideal-clock
-slack.
+=========================================  ======================  ======================  ======================  ======================  ======================
+Figure                                     Build 1, before         Build 1, after          Build 2, before         Build 2, attempt 1      Build 2, attempt 2
+=========================================  ======================  ======================  ======================  ======================  ======================
+Cells                                      2,897,289               2,897,494               1,167,830               1,175,234               1,175,697
+Registers                                  427,972                 429,693                 222,804                 224,429                 224,429
+Area                                       1,623,070 um\ :sup:`2`  1,623,106 um\ :sup:`2`  1,063,941 um\ :sup:`2`  1,065,130 um\ :sup:`2`  1,065,180 um\ :sup:`2`
+Worst setup slack, layout estimate         +48 ps                  +61 ps                  +25 ps                  +30 ps                  +31 ps
+Worst setup slack, ideal clock             -115.5 ps               -34.4 ps                -1,403.2 ps             -1,524.8 ps             +8.9 ps
+Total negative slack, ideal clock          -49,713.3 ps            -34.4 ps                -4,292,215.5 ps         -3,770,296.1 ps         0 ps
+Failing endpoints, ideal clock             456                     1                       7,104                   7,153                   0
+Processor time                             1,231 s                 2,288 s                 579 s                   1,040 s                 1,000 s
+Wall time                                  27 min                  40 min                  15 min                  42 min                  36 min
+Peak memory                                9.1 GB                  9.1 GB                  3.8 GB                  3.8 GB                  4.0 GB
+=========================================  ======================  ======================  ======================  ======================  ======================
 
 The worst slack of each register group, with ideal clocks:
 
-=========================================  ===========  ===========  ===========  ===========
-Group                                      Build 1,     Build 1,     Build 2,     Build 2,
-                                           before       after        before       after
-=========================================  ===========  ===========  ===========  ===========
-Tree level, cycle 1 (read, syndrome)       +176.4 ps    +136.6 ps    +111.9 ps    +128.8 ps
-Tree level, cycle 2 (correct, count, add)  +87.1 ps     +91.4 ps     +135.4 ps    +119.4 ps
-Tree level, cycle 3 (child select)         -33.6 ps     +211.3 ps    +336.7 ps    +275.3 ps
-Tree leaf                                  +518.6 ps    +573.8 ps    +568.7 ps    +391.3 ps
-Tree access register                       -217.2 ps    +385.8 ps    +287.5 ps    +420.2 ps
-Bucket stage, cycle 1 (read, syndrome)     +305.6 ps    +331.3 ps    +308.7 ps    +318.9 ps
-Bucket stage, cycle 2 (correct, compare)   +409.0 ps    +473.1 ps    +351.6 ps    +374.7 ps
-Bucket stage, cycle 3 (match, merge)       +376.9 ps    +291.9 ps    +255.0 ps    +381.0 ps
-Bucket unit, other                         +184.6 ps    +111.0 ps    -1,436.8 ps  -1,403.2 ps
-Command engine, fetch address add          n/r          +231.3 ps    +213.3 ps    +123.2 ps
-Command engine, completion address adds    n/r          +184.9 ps    +155.5 ps    +116.7 ps
-Command engine, readback page              n/r          +533.5 ps    +501.0 ps    +386.5 ps
-Command engine, any                        n/r          +20.6 ps     +31.5 ps     +0.9 ps
-Key extractor                              n/r          +260.8 ps    +708.4 ps    +707.9 ps
-Generation unit                            n/r          +591.4 ps    +128.2 ps    +211.5 ps
-Resolver                                   n/r          +279.9 ps    +175.1 ps    +201.3 ps
-Overflow bank                              n/r          -115.5 ps    +235.3 ps    +258.0 ps
-Counters                                   n/r          +228.7 ps    +232.6 ps    +225.5 ps
-Scrubber                                   n/r          +60.3 ps     -4.2 ps      +108.4 ps
-Register block                             n/r          +161.2 ps    +73.3 ps     +151.7 ps
-=========================================  ===========  ===========  ===========  ===========
+=========================================  ===========  ===========  ===========  ===========  ===========
+Group                                      Build 1,     Build 1,     Build 2,     Build 2,     Build 2,
+                                           before       after        before       attempt 1    attempt 2
+=========================================  ===========  ===========  ===========  ===========  ===========
+Tree level, cycle 1 (read, syndrome)       +136.6 ps    +165.0 ps    +128.8 ps    +147.5 ps    +165.6 ps
+Tree level, cycle 2 (correct, count, add)  +91.4 ps     +133.2 ps    +119.4 ps    +89.7 ps     +68.7 ps
+Tree level, cycle 3 (child select)         +211.3 ps    +104.9 ps    +275.3 ps    +341.9 ps    +302.9 ps
+Tree leaf                                  +573.8 ps    +489.6 ps    +391.3 ps    +569.1 ps    +551.0 ps
+Tree access register                       +385.8 ps    +293.4 ps    +420.2 ps    +132.4 ps    +227.3 ps
+Bucket stage, cycle 1 (read, syndrome)     +331.3 ps    +303.6 ps    +318.9 ps    +307.6 ps    +344.6 ps
+Bucket stage, cycle 2 (correct, compare)   +473.1 ps    +413.4 ps    +374.7 ps    +365.3 ps    +389.7 ps
+Bucket stage, cycle 3 (match, merge)       +291.9 ps    +245.8 ps    +381.0 ps    +269.7 ps    +342.2 ps
+Bucket unit, other                         +111.0 ps    +143.0 ps    -1,403.2 ps  -1,524.8 ps  +214.1 ps
+Command engine, fetch address add          +231.3 ps    +190.5 ps    +123.2 ps    +216.4 ps    +208.4 ps
+Command engine, completion address adds    +184.9 ps    +270.8 ps    +116.7 ps    +136.5 ps    +421.1 ps
+Command engine, readback page              +533.5 ps    +639.6 ps    +386.5 ps    +658.9 ps    +682.5 ps
+Command engine, any                        +20.6 ps     +178.0 ps    +0.9 ps      +100.9 ps    +8.9 ps
+Key extractor                              +260.8 ps    +290.4 ps    +707.9 ps    +734.1 ps    +700.2 ps
+Generation unit                            +591.4 ps    +332.1 ps    +211.5 ps    +242.7 ps    +114.4 ps
+Resolver                                   +279.9 ps    +208.4 ps    +201.3 ps    +144.5 ps    +149.5 ps
+Overflow bank                              -115.5 ps    -34.4 ps     +258.0 ps    +261.5 ps    +296.3 ps
+Counters                                   +228.7 ps    +222.9 ps    +225.5 ps    +230.7 ps    +222.2 ps
+Scrubber                                   +60.3 ps     +357.9 ps    +108.4 ps    -75.5 ps     +175.6 ps
+Register block                             +161.2 ps    +116.0 ps    +151.7 ps    +181.4 ps    +108.7 ps
+=========================================  ===========  ===========  ===========  ===========  ===========
+
+Build 2 now meets the clock by both figures, and its worst path is in the
+command engine (``wait_head_r`` to ``entry_cpl_r`` of the completion unit,
++8.9 ps), which this round did not touch. Build 1 meets the clock by the
+layout estimate (+61 ps) and misses it with ideal clocks at one endpoint of
+the bank (-34.4 ps), described under What still misses below. Every other
+group of build 1 meets the clock.
 
 Tree paths of build 1
-  Every failing path of the first run of build 1 was in the tree, in two
-  places, and the second run has no failing path in the tree.
+  Before the tree changes of the last round, every failing path of build 1
+  was in the tree, in two places, and no run since has a failing path in the
+  tree. These changes came before the runs in the tables above.
 
   The access node word (-217.2 ps, one endpoint). One ``acc_node_word_r``
   fed the node RAM of every level and its own hold, some 39 loads on one
@@ -242,48 +249,109 @@ Tree paths of build 1
   ``make test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 TESTS=latency``,
   against a limit of 125.
 
-Overflow bank in build 1
-  The second run of build 1 misses the clock in the bank (-115.5 ps, 456
-  endpoints, all but three from ``select_r`` of one entry to the write
-  enables of its stored word). The inverted select of entry 372 drives 140
-  loads through one small inverter (808 ps), and behind it the write enable
-  of the entry reaches some 450 flops. The first run met the same RTL, and no
-  bank path was among its failing endpoints, so this is the run-to-run
-  spread of synthesis on a net of high fan-out rather than a change of the
-  logic. It has not been changed. A write enable per entry taken from a
-  register of its own, and a read select apart from it, would keep the
-  select off both nets.
+Overflow bank write enables
+  In the last run of build 1, 453 of the 456 failing endpoints ran from
+  ``select_r`` of one entry to the write enables of its stored word. The
+  inverted select of entry 372 drove 140 loads of the read mux through one
+  small inverter (808 ps), and behind it the write enable of the entry
+  reached some 450 flops. Every entry now has its own write enable registers
+  (``write_slot_r`` and ``write_vis_r`` in ``g_entry``), loaded one cycle
+  ahead of the write from the decoded op index, from the next step of the
+  clear walk, or from the correction flags in the scrub's check cycle.
+  ``select_r`` now drives only the read mux. The enables take exactly the
+  cycles and values of the old select-and-step product, and assertions in
+  the bank check that an entry writes only while it is selected and only in
+  a write step or the clear. Each entry gains three registers. In build 1 no
+  path from ``select_r`` or from the write enables is among the failing
+  endpoints any more.
 
-Paths of build 2
-  Both runs of build 2 fail in the bucket unit, and the first also in the
-  scrubber. Neither unit has been changed.
+Bucket stage RAM pins
+  The first two changes below went into attempt 1 of build 2. Its paths
+  from ``clearing_r`` and ``acc_to_vis_r`` were gone, but those from the
+  leaf's output got worse (-1,524.8 ps, 192 ``read_row_r`` endpoints),
+  and 6,144 macro address pins of the stage RAMs still missed, by up to
+  -616.7 ps from the leaf and -405.4 ps from the stage's own ``select_line``
+  register. The reports show why. Synthesis joins the equal valid registers
+  of the eight leaves, so one of them reaches all eight bucket units, and in
+  each stage RAM one ``AO21x1`` drove the write enable of all 48 macros
+  (262 fF, 1,701 ps). The address bits had the same 48 loads. With ideal
+  clocks no buffers are added on such a net, so even a register with one
+  multiplexer behind it missed at the address pins. The changes are these:
 
-  The bucket unit (-1,436.8 ps and -1,403.2 ps, about 7,100 endpoints, all
-  at the read rows and address pins of the stage RAMs). The paths start at
-  ``clearing_r`` (4,224 endpoints, -473 to -769 ps), at the leaf's output
-  (2,400 to 2,520 endpoints, down to -1,417.4 ps) and at ``acc_to_vis_r``
-  (360 to 480 endpoints). In the worst path of the first run the chip select
-  of a stage RAM drives 49 loads through one small gate, which takes
-  1,705 ps. With eight trees of two stages each stage holds a sixteenth of
-  the slots, as in build 1 and in the shipped build with one tree of 16
-  stages, so its RAM has eight times the rows of a stage of the largest
-  build. Build 1 has the same logic at the same depth, with wider words and
-  so more loads on these nets, and met it in both runs (+184.6 ps and
-  +111.0 ps). We therefore take the cause to be the sizing that synthesis
-  chose for these nets in build 2, but we have not found why both of its
-  runs chose it. It is not a path of the largest build.
+  * Each stage RAM and each visibility RAM has its own address register for
+    the clear and the access (``other_addr_r``). It steps with the clear
+    counter and then loads the op's index only for an op that reaches that
+    RAM, so synthesis cannot join the copies. ``clearing_r`` now reaches
+    only the chip select and write enable of each RAM.
+  * The address select and the free-cycle rule at B0 take the lookup's raw
+    ``valid``, ``hit`` and mask bits. The bucket range check and the error
+    flag stay in the chip select and in the stage's select line. A lookup
+    that carries an error or a bucket out of range (only the unit testbench
+    makes the second, because the leaf already turns it into an error) then
+    keeps an access off the RAM for one cycle without reading it. Each op
+    also keeps one flag per stage RAM that it touches, so the rule no longer
+    selects the stage's read flag by ``acc_stage_r``.
+  * The RAM wrapper can give every macro row its own address and write
+    enable, each masked by the row's decode (parameter ``ROW_GATES``, set by
+    the bucket stages only). The copies differ, so they stay apart, and each
+    drives the four macros of its row. A macro ignores both pins while its
+    chip select is low.
 
-  The scrubber (-4.2 ps in the first run, one endpoint, and +108.4 ps in the
-  second). The unit number of ``o_scrub_done`` from the generation unit is
-  decoded over 19 units, selects that unit's scrub word, and the next word is
-  worked out from it and written back to ``word_r``, some 25 gates. This is a
-  path of the largest build, and the tree changes do not touch it, so the
-  two figures are the spread between runs. Working out the next word of
-  every unit from its own ``word_r`` and selecting only the result would take
-  the decode and the select off the front of the step. That change has not
-  been made or tried.
+  Attempt 2 has no failing path in the bucket unit, whose worst group path
+  is now +214.1 ps, from the joined leaf valid to a read row of a visibility
+  RAM.
 
-A run of build 1 with 8 bank entries on the RTL after the changes (``make
+Scrubber step
+  The unit number of ``o_scrub_done`` was decoded over 19 units to select
+  that unit's word, and the next word was worked out from it and written back
+  to ``word_r``. Every walker now works out its own next word from its own
+  ``word_r``, and the decode only picks which register loads. The select of
+  the done's word stays for the log. Attempt 1 then missed the clock in the
+  round-robin pick instead (-75.5 ps, ``last_grant_r`` back to itself, 49
+  endpoints). Written as loops, the pick ran two chains of single bits: the
+  units after the last grant, and then the first request among them. The pick
+  and the mask for the next round now come from one prefix OR of log depth,
+  and the register keeps the mask (``after_grant_r``) instead of the last
+  grant. Attempt 2 has +175.6 ps in the scrubber.
+
+Ports, latency and tests
+  No port, latency or value at a port changed, so the specification is
+  unchanged. The only change that a testbench can see is the one-cycle wait
+  of an access behind a lookup that carries an error. On the final RTL,
+  ``make test TESTS="unit:bkt* unit:ecc* unit:common*"`` passes (14 tests),
+  as do the six bank unit tests (``TESTS="unit:ovf*"``), ``make lint`` on the
+  four shipped builds and the bank's ordering proof of ``make formal``, run
+  alone. The short top-level list passes on the final
+  RTL (``make test TESTS="four_rule random_lookup latency ovf_directed
+  ovf_range ecc_scrub_words scrub_host_race_seed90 host_write_rate
+  ecc_burst"``, 9 tests), with ``latency`` at 64 cycles, and ``make test
+  NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 TESTS=latency`` measures 96
+  cycles against the limit of 125. A run of 13 top-level tests, which added
+  ``ovf_epochs``, ``ovf_ecc_inject``, ``ecc_scrub_race`` and
+  ``scrub_host_race``, passed on the RTL of attempt 1. The mutant rows of
+  the three units (``MUTANT_UNITS=bkt,ovf,ecc make mutants``) give 6 killed
+  and 2 proved equivalent, as before.
+
+What still misses
+  Build 1 misses the clock with ideal clocks at one endpoint, in the first
+  compare cycle of bank entry 220 (-34.4 ps). The path runs from the entry's
+  ``syndrome_r`` through the correction of one stored bit into the masked
+  compare of a 128-bit field, ending at ``equal_r`` of ``u_match``. The same
+  path of eleven other entries has between +27.8 ps and +102.9 ps, so it sits
+  at the edge of the spread between runs. This cycle holds correction and a
+  wide compare in series, the one place where the bank departs from the
+  timing rules of the architecture. The path was found after the RTL of this
+  round was closed and has not been changed. Correcting the word in a cycle
+  of its own would cost no latency, because the bank's result already waits
+  for the trees in a delay line (40 cycles on the default build, 71 on
+  build 1, 9 at 4 levels and 2 stages), which would give up one stage.
+
+  The default build has not been synthesized on this RTL, so the figures
+  under Results are those of the RTL before this round. The changes reach it
+  too (the bank enables, the bucket unit and the scrubber).
+
+
+A run of build 1 with 8 bank entries on the RTL after the tree changes (``make
 synth PROFILE=ipv6 NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16
 OVF_ENTRIES=8``) met the clock in the tree access register (+206.3 ps) and
 in cycle 3 (+76.6 ps), but missed it with ideal clocks in four groups that
@@ -294,6 +362,7 @@ one small gate, and the command engine's is a chain of some 30 gates into the
 executor's page sum. With ideal clocks and no buffer repair, such nets move a
 group's slack by 100 ps or more from one run to the next, while the layout
 estimate of every run stayed between +8 ps and +52 ps.
+
 
 Command engine and tree access paths
 ------------------------------------
