@@ -472,14 +472,17 @@ the coverage build has one tree. Note that with one tree every pushed-up
 rule sits in the last tree, so ``c_wildcard_depth_one`` says less here than
 it would on four trees.
 
-Thirteen top-level tests and one unit test fail on the coverage build
-because its memories are smaller. Most write words past its depths (action
-0x1f00, node 200 of the last level, buckets from 64 up), which the command
-engine answers with a range error, and three set the fail-closed counter to
-0x1ffe, past its 2,048 counters, where the counter RAM wraps the index. They
-are listed with their reasons in ``dv/tests/known_failures.txt`` under the
-name of the coverage build, and like every failed run they add nothing to
-the figures.
+The tests take every table address from the depths of the build, so the
+whole list runs on the coverage build. Leaf, action and counter indices come
+from the depth defines through the testbench package (``LEAF_COUNT``,
+``ACTION_COUNT``), and level depths and ``BUCKETS`` from the formulas of
+:doc:`interface`. Where a test names a fixed index of the full depths, it
+wraps the index into the smaller table (``ctr_tbl_rd`` reads counter 0x1234
+as 0x234 here) or spreads its targets over the smaller table
+(``scrub_host_race``, ``ecc_scrub_race``, ``host_write_rate``), and on a
+build of full depths it does exactly what it did before. ``regs_header``
+compares the register header with the depths of the specification on a
+reduced-depth build. The test plans give the targets of each test.
 
 Optimisation level
 ~~~~~~~~~~~~~~~~~~
@@ -508,8 +511,8 @@ At ``-O1`` the tree unit test runs 8.5 times faster than at ``-O0``, and
 the design's C++ compiles in at most 40% more time. Only the testbench's
 large functions take about twice as long, and they are under half of the
 135 MB of ``cla_tb``. The top-level tests ran 100 to 1,300 s each at
-``-O0`` in the measurement before this one, so ``-O1`` shortens the whole
-run by far. ``-O2``
+``-O0`` in an earlier measurement and 5 to 665 s at ``-O1`` in the last one,
+so ``-O1`` shortens the whole run by far. ``-O2``
 compiles the testbench files in nearly twice the time of ``-O1`` and ran
 ``ctr_random`` no faster. The build of ``tree_random`` at ``-O2`` was
 stopped after 18 minutes on its 11.5 MB testbench file, once ``ctr_random``
@@ -564,120 +567,122 @@ Cover point                    Counts
                                a test is definite and not zero
 =============================  ===============================================
 
+A ``COMMIT`` from a drained pipeline cannot reach ``c_commit_backpressure``.
+When it switches the current generation, every key in flight carries the
+old one, and keys of the new one only enter after it. The point therefore
+needs a second ``COMMIT`` while the keys of both earlier epochs are still
+held. In earlier measurements only ``finding12_back_to_back_commit`` made
+one, when its random consumer stalls happened to hold keys across its two
+``COMMIT`` descriptors (once at the full depths, never on the coverage
+build). ``commit_both_live`` committed once, with only generation 1 held.
+It now commits a second time, back to generation 1, while the consumer
+holds 40 keys of generation 1 and 30 of generation 0, so the point is
+reached by construction on every build.
+
 Last measurement
 ~~~~~~~~~~~~~~~~
 
-The last measurement is of the coverage build. ``make coverage JOBS=3`` was
-started on a machine loaded well past its eight cores by other jobs (load
-average 21 to 38, falling to 6 at the end). Verilator made 132 MB of C++ in
-508 files from the instrumented ``cla_tb`` in 330 s, and its compile at
-``-O1`` took 77 minutes of wall time, 13 of them stopped while the simulator
-runs below went ahead, on three jobs and, for its last part, two more by
-hand in the same folder. Because the target would then
-have had too little time left, both passes were run by hand with the
-target's own regression commands, the top-level pass reusing the compiled
-model, and the data of both were merged with the target's command line of
-``dv/tests/coverage.py``. The unit pass ran on two jobs.
+The last measurement is of the coverage build, with every test of the list,
+and every test passed. ``taskset -c 2-7 make coverage JOBS=2`` was started
+on a machine loaded by other jobs (load average 25 to 29 during the
+compile). Verilator made 132 MB of C++ in 513 files from the instrumented
+``cla_tb`` in about five minutes, but the compile at ``-O1`` went at about
+1 MB of C++ a minute on the two jobs, so it would have run past the
+two-hour build limit that the target had then. We stopped the target after 14 minutes, raised
+``COVERAGE_BUILD_TIMEOUT`` to four hours and ran the two passes by hand with
+the target's own regression command line:
 
-=================================  =====  ======  ======  ========  ===============
-Pass                               Tests  Passed  Failed  Not done  Wall time
-=================================  =====  ======  ======  ========  ===============
-Top-level, tests that pass in the  43     41      2       0         429 s, 3 jobs
-simulator on this build
-Top-level, known failures of this  13     2       4       7
-build
-Unit tests                         65     63      2       0         2,922 s, 2 jobs
-=================================  =====  ======  ======  ========  ===============
+* The top-level pass ran in the target's folder, so its compile went on from
+  the objects already made. It read a durations file of our own, which only
+  changes the order of the tests, so that the tests of the cover points and
+  the tests changed for the smaller depths started first.
+* The unit pass ran once per unit testbench, each in a folder of its own, so
+  that no two testbenches compiled at the same time.
+* The data of the twelve runs was merged with the target's command line of
+  ``dv/tests/coverage.py``.
 
-The four failures of the first and last rows are listed in
-``dv/tests/known_failures.txt``. In the unit
-pass ``regs_header`` fails by design on every reduced-depth build, and
-``upd_opcodes`` writes past the depths of this build. In the top-level pass
-``ctr_read_clear_traffic`` and ``ovf_epochs`` fail in Verilator only (both
-pass in the simulator on this build). ``ctr_read_clear_traffic`` ends with
-three counter reads unsettled in the counter model and every result
-matched, as ``host_write_rate_seed31`` did on the earlier coverage build.
-``ovf_epochs`` ends two rounds with keys queued and 56 and 53 results
-missing. Its cause has not been found. ``ecc_scrub_pass`` passed in 352 s.
+So the target itself has not been run from start to end with these changes.
+On this data its coverage check passes (``dv/tests/coverage.py`` exits with
+zero).
 
-All 56 top-level tests were first run in the simulator on this build, with
-the regression command of ``make test``: 43 passed, and the thirteen others
-failed as their entries in ``dv/tests/known_failures.txt`` say. Of these,
-``finding11_malformed``,
-``host_write_rate_seed31`` and both ``scrub_host_race`` tests failed in
-Verilator as in the simulator (1,922 to 2,257 s each for the last three).
-``ecc_burst`` and ``ovf_ecc_inject`` were run by hand with the driver's
-command line and passed in Verilator, where the fail-closed counter past the
-counter depth did not trip ``a_base_current``, so their data is included,
-as the target would have taken it. In Verilator ``finding11_malformed``
-shows the same cause as wrong hit counts on counter 8190, and its
-``leaf_index`` case also names leaf 0x1fff, past the 2,048 leaves. The
-other seven had not ended when the measurement stopped.
+=========  =====  ======  ======  =============================================
+Pass       Tests  Passed  Failed  Wall time on two jobs
+=========  =====  ======  ======  =============================================
+Top-level  58     58      0       4,975 s, of which 3,448 s for the rest of the
+                                  compile (about 67 minutes of compile in all)
+                                  and 2,386 s of test time
+Unit       65     65      0       2,818 s in eleven runs of one testbench
+                                  each (the first on one job), 933 s of it
+                                  for ``cla_tree_tb``
+=========  =====  ======  ======  =============================================
 
-With the 106 runs that passed, ``dv/tests/coverage.py`` gives:
+The longest top-level tests were ``ecc_scrub_pass`` (665 s),
+``ecc_scrub_part`` (401 s) and ``backpressure`` (107 s). The tests that
+failed on the coverage build in the measurement before this one (they
+addressed words past its depths) now all pass there, in the simulator and in
+Verilator, and their entries have left ``dv/tests/known_failures.txt``.
+They also pass on the default build in the simulator, and on the layout
+build in the simulator only.
+
+With the 123 runs, ``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
 ======================  ======================  ======================
-Unit tests alone        97.7% (2608 of 2669)    93.3% (791 of 848)
-Top-level tests alone   98.4% (2626 of 2668)    94.4% (795 of 842)
-Both                    99.4% (2662 of 2677)    96.0% (814 of 848)
+Unit tests alone        99.1% (2,662 of 2,687)  95.6% (809 of 846)
+Top-level tests alone   99.6% (2,674 of 2,686)  96.3% (809 of 840)
+Both                    99.6% (2,684 of 2,695)  96.8% (819 of 846)
 ======================  ======================  ======================
 
-Both figures are above the 90% target, and every unit but the register
-block is above it for lines and for branches:
+Both figures are above the 90% target. Every unit is above it for lines,
+and every unit but the register block for branches:
 
 ============  ======================================  ======================  =====================
 Unit          Files                                   Lines                   Branches
 ============  ======================================  ======================  =====================
 ``cla_key``   ``cla_key``                             100.0% (41 of 41)       100.0% (4 of 4)
 ``cla_gen``   ``cla_gen``                             100.0% (159 of 159)     100.0% (52 of 52)
-``cla_tree``  ``cla_tree``, ``_level``, ``_leaf``,    100.0% (548 of 548)     97.7% (129 of 132)
+``cla_tree``  ``cla_tree``, ``_level``, ``_leaf``,    99.5% (558 of 561)      97.7% (127 of 130)
               ``_count``
 ``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (221 of 221)     100.0% (72 of 72)
               ``cla_rule_match``
 ``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (179 of 179)     100.0% (52 of 52)
 ``cla_res``   ``cla_res``, ``_action``                100.0% (244 of 244)     100.0% (76 of 76)
 ``cla_ctr``   ``cla_ctr``                             100.0% (245 of 245)     98.9% (89 of 90)
-``cla_upd``   ``cla_upd``, ``_fetch``, ``_exec``,     99.3% (443 of 446)      98.6% (138 of 140)
+``cla_upd``   ``cla_upd``, ``_fetch``, ``_exec``,     99.6% (444 of 446)      98.6% (138 of 140)
               ``_cpl``
 ``cla_ecc``   ``cla_ecc``                             96.7% (176 of 182)      92.6% (50 of 54)
-``cla_csr``   ``cla_csr``, ``_count``                 98.1% (303 of 309)      83.3% (100 of 120)
+``cla_csr``   ``cla_csr``, ``_count``, ``_log``       100.0% (314 of 314)     89.2% (107 of 120)
 ``cla_top``   ``cla_top``                             100.0% (8 of 8)         no points
 Common        ``common/*``                            100.0% (95 of 95)       92.9% (52 of 56)
 ============  ======================================  ======================  =====================
 
-The target itself would have failed on this data, for three reasons.
-``rtl/common/cla_ecc_syn.sv`` holds only continuous assignments, in
-which Verilator places no point, so the check that every design file has
-points fails on it (it needs an entry in the exclusions list). Two cover
-points were not reached (below). And tests failed.
-
 The points left unreached, with their reasons:
 
-* ``cla_csr.sv`` 627 to 638 and the branches at 644 to 649: clearing the
-  lookup, hit and miss counts by a write, and the read of a count's low half
-  that latches its high half. No top-level test touches these registers,
-  and ``regs_header``, which reads every register, adds no data on this
-  build.
-* ``cla_csr.sv`` 527 to 584: the ``else`` arms of register fields written
-  with some strobe bits low, which only ``regs_header`` writes, for the same
-  reason.
-* ``cla_csr.sv`` 599 and ``cla_csr_count.sv`` 49, 64 and 80: the carry into
-  the upper half of a 64-bit count and its saturation, which need 2^32
-  events.
+* ``cla_csr.sv`` 520, 563, 565, 568, 573, 575 and 577: the ``else`` arms of
+  register fields written with that field's strobe bit low (``CTRL``, bytes
+  0 and 3 of ``SCRUB_CTRL``, ``ECC_INJECT`` and the key profiles). No test
+  writes these fields with a partial strobe, so this is a gap in the tests.
+* ``cla_csr.sv`` 534 and 544: a write to ``CMD_CONS`` while the ring is
+  enabled and not halted, and a write to ``CPL_PROD`` while the ring is
+  enabled, which the block ignores. No test writes them then, so this is a
+  gap in the tests.
+* ``cla_csr.sv`` 592 and ``cla_csr_count.sv`` 49, 64 and 80: the carry into
+  the upper half of a 64-bit count and the saturation of a 32-bit count,
+  which need 2^32 events.
 * ``cla_ctr.sv`` 86, ``cla_ecc.sv`` 90 to 96 and 161 to 163, and
   ``cla_tree_count.sv`` 199 and 200: an ``if`` or ``case`` arm whose body is
   a ``return``. Verilator 5.052 counts no hit on such an arm whether it runs
   or not, as a small case of our own showed, and these functions run in
-  every scrub pass and lookup. ``cla_ecc.sv`` 95 also has the arm of a
-  bank of no entries, which this build does not have.
+  every scrub pass and lookup. ``cla_ecc.sv`` 95 also has the arm of a bank
+  of no entries, which this build does not have.
+* ``cla_tree_level.sv`` 84 to 86: the merge of the chunk flags of a field
+  wider than one 32-bit chunk. The widest field of the ``ipv4`` layout is 32
+  bits, so the loop has no pass on this build. The ``ipv6`` builds run it.
 * ``cla_tree.sv`` 539: a readback of child bases that names no level of the
   build.
-* ``cla_upd_exec.sv`` 181: the range check of a ``TBL_RD`` of a root, which
-  only ``upd_opcodes`` issues. Line 310 is the ``default`` arm of a state
-  register whose four states are all named, and the branch at 301 is
-  ``run`` low in ``S_CHECK``.
+* ``cla_upd_exec.sv`` 310: the ``default`` arm of a state register whose four
+  states are all named. The branch at 301 is ``run`` low in ``S_CHECK``.
 * ``cla_upd_fetch.sv`` 161 and 162: a flush while a read address waits for
   ``arready``.
 * ``cla_ecc_fix.sv`` 82 and ``cla_fifo.sv`` 186: assertion code that only
@@ -685,39 +690,37 @@ The points left unreached, with their reasons:
   ``cla_ram_1r1w.sv`` 69: the read of an address past the array, which no
   unit issues.
 
+The register block (``cla_csr``, ``cla_csr_count`` and ``cla_csr_log``) is
+at 89.2% (107 of 120) of its branches, under the target. Of its 13 unreached
+branch points, four need 2^32 events and the other nine are writes that no
+test makes. Compared with the measurement before this one,
+``count_clear_traffic`` (new in the list) reaches the clearing of the
+lookup, hit and miss counts by a write, and ``regs_header``, which now runs
+on the coverage build, adds a partial write of ``SCRUB_CTRL`` and an
+``ECC_INJECT`` write of the undefined value 3.
+
 The cover points, read from the merged data:
 
 =============================  ===============================================
 Cover point                    Reached by (hits)
 =============================  ===============================================
-``c_commit_backpressure``      Not reached. It needs a ``COMMIT`` back to a
-                               generation whose keys from two commits before
-                               are still held by the consumer, which only
-                               ``finding12_back_to_back_commit`` makes, by
-                               the timing of its random stalls (once in the
-                               measurement at full depths, not in this one)
-``c_ctr_hit_clear_hit``        ``ctr_repeat_hits`` (20)
+``c_commit_backpressure``      ``commit_both_live`` (1)
+``c_ctr_hit_clear_hit``        ``ctr_repeat_hits``, ``ctr_read_clear_traffic``,
+                               ``host_write_rate_seed30`` and ``_seed31``
+                               (271 in all)
 ``c_wildcard_depth_one``       ``builder_update_seed43`` (55)
-``c_scrub_host_race``          Not reached. ``scrub_host_race`` and
-                               ``scrub_host_race_seed90`` use actions 0x1f00
-                               and 0x1f01 and ``ecc_scrub_race`` buckets from
-                               64 up, past the depths of this build
-``c_bucket_error_mid_burst``   ``ecc_burst`` (6,674)
-``c_result_generation``        10 tests (13,244), among them
-                               ``finding12_back_to_back_commit`` and
+``c_scrub_host_race``          ``scrub_host_race`` (4),
+                               ``scrub_host_race_seed90`` (6)
+``c_bucket_error_mid_burst``   ``ecc_burst`` and ``finding11_malformed``
+                               (6,685 in all)
+``c_result_generation``        16 tests (105,541), among them
+                               ``commit_both_live`` and
                                ``builder_update_seed43``
-``c_result_order``             36 tests (948,773)
-``c_interlock_checked``        12 tests (2,608), among them
-                               ``commit_both_live`` and ``ecc_scrub_rate``
-``c_counter_sums``             36 tests (one hit each)
+``c_result_order``             49 tests (1,580,271)
+``c_interlock_checked``        18 tests (8,185), among them
+                               ``scrub_host_race`` and ``ecc_scrub_rate``
+``c_counter_sums``             50 tests (one hit each)
 =============================  ===============================================
-
-Both points that this build missed were reached at the full depths in the
-measurement before it, ``c_scrub_host_race`` by both ``scrub_host_race``
-tests. Setting the fail-closed counter of ``start_up`` from the build's
-counter count (it is 0x1ffe, the second last of 8K) would let
-``ecc_burst``, ``finding11_malformed`` and ``ovf_ecc_inject`` pass on this
-build in the simulator as well.
 
 Builds in CI
 ------------
