@@ -196,10 +196,11 @@ Coverage
 The Coverage section of :doc:`testbench` describes what ``make coverage``
 runs, the files it leaves out and why, the cover points of the five corner
 cases of the requirements and of the four invariant checks, and the last
-figures with the tests that were run. Two corner-case cover points were
-not reached in that run: one because its tests need deeper memories than
-the coverage build has, and one that depends on the timing of random
-consumer stalls.
+figures with the tests that were run. In the last measurement every test
+of the list ran and passed on the coverage build, and every cover point was
+reached. ``commit_both_live`` reaches the point of a ``COMMIT`` with both
+generations held by construction, and ``scrub_host_race`` reaches the scrub
+race on the smaller tables of that build.
 
 Results
 -------
