@@ -357,17 +357,18 @@ Scrub and host write race
 ``ecc_scrub_race`` builds a root node in tree 0 that cuts DP at 999, 1999
 and 2999 into four leaves, each on slot 0 of its own bucket, 64 buckets
 apart, in both generations. A build of fewer than 256 buckets places them a
-third of its buckets apart (0, 21, 42 and 63 on the coverage build). Every visibility word of those buckets is stored
-with a single-bit error. With keys in 119 of 120 cycles, ``INTERVAL = 0`` and
-generation 1 live, the test waits for ``SCRUB_POS`` to come within two words
-of the next target in generation 0, waits a random 0 to 240 cycles and
-rewrites the word from the ring to hide the rule. It then commits, keeps
-generation 0 live for 2,000 cycles (1,000 on a build of fewer than 256
-buckets, so that the walk has not yet passed the next target) and commits
-back, so that generation 0 stays the one the host may write. A readback must show the host's word with
-no ECC flag, and every lookup of generation 0 after the write must miss
-where the rule was. A scrub write-back that landed after the host write
-would bring back the old corrected word, and both checks would fail.
+third of its buckets apart (0, 21, 42 and 63 on the coverage build). Every
+visibility word of those buckets is stored with a single-bit error. With
+keys in 119 of 120 cycles, ``INTERVAL = 0`` and generation 1 live, the test
+waits for ``SCRUB_POS`` to come within two words of the next target in
+generation 0, waits a random 0 to 240 cycles and rewrites the word from the
+ring to hide the rule. It then commits, keeps generation 0 live for 2,000
+cycles (1,000 on a build of fewer than 256 buckets, so that the walk has not
+yet passed the next target) and commits back, so that generation 0 stays the
+one the host may write. A readback must show the host's word with no ECC
+flag, and every lookup of generation 0 after the write must miss where the
+rule was. A scrub write-back that landed after the host write would bring
+back the old corrected word, and both checks would fail.
 
 Both orders of a scrub and a host write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -380,8 +381,8 @@ stage 0 with ``+RACE_TABLE=slot``. Where the table is too small for that
 (64 buckets on the coverage build), the first word and the spacing are
 halved until the targets fit, which gives every other bucket from 10 to 56
 there. Tree 0 has a leaf root on bucket 0, whose stage 0 holds one rule on
-DP 80 (action 0x1f01, misses take 0x1f00, or 255 and 256 below the last
-action on a build of fewer actions).
+DP 80 (action 0x1f01, misses take 0x1f00, which are 0x701 and 0x700 on a
+build of 2,048 actions).
 Keys come in 119 of 120 cycles and every key reads bucket 0 of stage 0 and
 one of the two actions, so both memories are free only in a key gap, and a
 scrub waits there for its read and again for its write-back. With the
