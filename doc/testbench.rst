@@ -609,6 +609,10 @@ the target's own regression command line:
   ``dv/tests/coverage.py``.
 
 So the target itself has not been run from start to end with these changes.
+The measured RTL is also older than the release in two places: the event
+counts still sat in ``cla_csr``, and the overflow bank, the bucket unit, the
+RAM wrapper and the scrubber had not yet had their timing changes (see
+:doc:`timing`). Those files have not been measured since.
 On this data its coverage check passes (``dv/tests/coverage.py`` exits with
 zero).
 
