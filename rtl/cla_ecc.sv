@@ -241,31 +241,39 @@ module cla_ecc
   // ---------------------------------------------------------------------------
   // Round-robin pick into the output register
   // ---------------------------------------------------------------------------
-  logic  [NUM_UNITS-1:0] after_grant_r;
+  logic  [NUM_UNITS-1:0] last_grant_r;
+  logic  [NUM_UNITS-1:0] after_last;
   logic  [NUM_UNITS-1:0] request_after;
-  logic  [NUM_UNITS-1:0] chosen;
-  logic  [NUM_UNITS-1:0] below;
   logic                  out_valid_r;
   logic  [   UNIT_W-1:0] out_unit_r;
   word_t                 out_word_r;
   logic  [         15:0] hold_r;
   logic                  spaced;
 
-  // Units above the last grant come first. The pick and the mask for the
-  // next round share one prefix OR of log depth. Written as loops, they made
-  // two chains of single bits that missed the clock.
-  function automatic logic [NUM_UNITS-1:0] prefix_or(input logic [NUM_UNITS-1:0] bits);
-    logic [NUM_UNITS-1:0] sum;
-    sum = bits;
-    for (int span = 1; span < NUM_UNITS; span *= 2) sum = sum | (sum << span);
-    return sum;
-  endfunction
+  // Units above the last grant come first
+  always_comb begin
+    after_last = '0;
+    for (int u = 1; u < NUM_UNITS; u++) after_last[u] = after_last[u-1] | last_grant_r[u-1];
+  end
 
-  assign request_after = waiting_r & after_grant_r;
-  assign chosen        = request_after != '0 ? request_after : waiting_r;
-  assign below         = prefix_or(chosen) << 1;
-  assign grant         = chosen & ~below;
-  assign grant_any     = waiting_r != '0;
+  assign request_after = waiting_r & after_last;
+
+  always_comb begin
+    grant     = '0;
+    grant_any = 1'b0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (request_after[u] && !grant_any) begin
+        grant[u]  = 1'b1;
+        grant_any = 1'b1;
+      end
+    end
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (waiting_r[u] && !grant_any) begin
+        grant[u]  = 1'b1;
+        grant_any = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     grant_word = '0;
@@ -282,13 +290,13 @@ module cla_ecc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r   <= 1'b0;
-      after_grant_r <= '0;
-      hold_r        <= '0;
+      out_valid_r  <= 1'b0;
+      last_grant_r <= '0;
+      hold_r       <= '0;
     end else begin
       if (load) begin
-        out_valid_r   <= 1'b1;
-        after_grant_r <= below;
+        out_valid_r  <= 1'b1;
+        last_grant_r <= grant;
       end else if (issue) begin
         out_valid_r <= 1'b0;
       end
