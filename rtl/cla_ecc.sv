@@ -178,9 +178,9 @@ module cla_ecc
   logic                  grant_any;
   word_t                 grant_word;
   logic  [NUM_UNITS-1:0] done_sel;
+  logic                  done_last;
+  word_t                 done_next;
   word_t                 done_word;
-  word_t                 unit_next  [NUM_UNITS];
-  logic  [NUM_UNITS-1:0] unit_last;
 
   assign running  = i_enable && i_clear_done;
   assign pass_end = waiting_r == '0 && out_r == '0;
@@ -191,20 +191,12 @@ module cla_ecc
     end
   end
 
-  // Each walker works out its own next word, so the unit number of a done
-  // only selects which register loads
-  always_comb begin
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      unit_next[u] = next_word(word_r[u], unit_last[u]);
-    end
-  end
-
-  // Word of the done, for the log
   always_comb begin
     done_word = '0;
     for (int u = 0; u < NUM_UNITS; u++) begin
       if (done_sel[u]) done_word = done_word | word_r[u];
     end
+    done_next = next_word(done_word, done_last);
   end
 
   always_ff @(posedge i_clk) begin
@@ -226,8 +218,8 @@ module cla_ecc
           if (i_scrub_done.cancelled) begin
             waiting_r[u] <= 1'b1;
           end else begin
-            word_r[u]    <= unit_next[u];
-            waiting_r[u] <= !unit_last[u];
+            word_r[u]    <= done_next;
+            waiting_r[u] <= !done_last;
           end
         end
         if (load && grant[u]) begin
