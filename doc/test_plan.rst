@@ -377,7 +377,7 @@ Build                                     Seeds             Result
 ========================================  ================  =====================
 ``NUM_TREES=1 NODE_STAGES=20              87, 201 to 249    49 passed, seed 223
 BUCKET_STAGES=16``                                          timed out
-Default                                   301 to 313        13 passed
+Default                                   301 to 340        40 passed
 ========================================  ================  =====================
 
 Seed 223 timed out because the simulator met an internal fault three
@@ -386,11 +386,11 @@ form, which printed nothing more before the time-out. Run again, the same
 seed met no fault and passed in 208 s, so the time-out comes from the
 simulator (see ``tools/README.rst``) and not from the design or the test.
 On the default build every seed wrote all four targets with the walk within
-two words of them (``MEASURE scrub_race_near 4``). The seeds took 8 to 10
-minutes each on a machine loaded by other jobs, so 37 of the 50 planned
-seeds did not run. The simulator started the run of seed 306 a second time
-about ten minutes in, for a reason that its files do not show, and the
-second run passed.
+two words of them (``MEASURE scrub_race_near 4``). The runs of one seed
+took 227 to 767 s each on a machine loaded by other jobs, so 10 of the 50
+planned seeds did not run. The simulator started the run of seed 306 a
+second time about ten minutes in, for a reason that its files do not show,
+and the second run passed.
 
 One run of an earlier version of the test on the 20-level build returned
 an older action record for action 0x40 from result 7,066 on, and a rerun
