@@ -375,8 +375,8 @@ one to a list on one job, two lists at a time.
 ========================================  ================  =====================
 Build                                     Seeds             Result
 ========================================  ================  =====================
-``NUM_TREES=1 NODE_STAGES=20              87, 201 to 249    49 passed, seed 223
-BUCKET_STAGES=16``                                          timed out
+1 tree, 20 levels, 16 stages              87, 201 to 249    49 passed, seed 223
+                                                            timed out
 Default                                   301 to 340        40 passed
 ========================================  ================  =====================
 
@@ -548,8 +548,7 @@ Build                          Offsets         Scrub first  Change between      
                                gap (keys)      first        first)
 =============================  ==============  ===========  ====================  ======
 Default                        -35 to -20      6 / 10       -30 and -29           443 s
-``NUM_TREES=1 NODE_STAGES=20   -67 to -52      6 / 10       -62 and -61           115 s
-BUCKET_STAGES=16``
+1 tree, 20 levels, 16 stages   -67 to -52      6 / 10       -62 and -61           115 s
 =============================  ==============  ===========  ====================  ======
 
 On both builds the first marker reported at gap 0x41, so a scrub reports at
