@@ -472,9 +472,9 @@ one to a list on one job, two lists at a time.
 ========================================  ================  =====================
 Build                                     Seeds             Result
 ========================================  ================  =====================
-``NUM_TREES=1 NODE_STAGES=20              87, 201 to 249    49 passed, seed 223
-BUCKET_STAGES=16``                                          timed out
-Default                                   301 to 313        13 passed
+1 tree, 20 levels, 16 stages              87, 201 to 249    49 passed, seed 223
+                                                            timed out
+Default                                   301 to 340        40 passed
 ========================================  ================  =====================
 
 Seed 223 timed out because the simulator met an internal fault three
@@ -483,11 +483,11 @@ form, which printed nothing more before the time-out. Run again, the same
 seed met no fault and passed in 208 s, so the time-out comes from the
 simulator (see ``tools/README.rst``) and not from the design or the test.
 On the default build every seed wrote all four targets with the walk within
-two words of them (``MEASURE scrub_race_near 4``). The seeds took 8 to 10
-minutes each on a machine loaded by other jobs, so 37 of the 50 planned
-seeds did not run. The simulator started the run of seed 306 a second time
-about ten minutes in, for a reason that its files do not show, and the
-second run passed.
+two words of them (``MEASURE scrub_race_near 4``). The runs of one seed
+took 227 to 767 s each on a machine loaded by other jobs, so 10 of the 50
+planned seeds did not run. The simulator started the run of seed 306 a
+second time about ten minutes in, for a reason that its files do not show,
+and the second run passed.
 
 One run of an earlier version of the test on the 20-level build returned
 an older action record for action 0x40 from result 7,066 on, and a rerun
@@ -649,8 +649,7 @@ Build                          Offsets         Scrub first  Change between      
                                gap (keys)      first        first)
 =============================  ==============  ===========  ====================  ======
 Default                        -35 to -20      6 / 10       -30 and -29           443 s
-``NUM_TREES=1 NODE_STAGES=20   -67 to -52      6 / 10       -62 and -61           115 s
-BUCKET_STAGES=16``
+1 tree, 20 levels, 16 stages   -67 to -52      6 / 10       -62 and -61           115 s
 =============================  ==============  ===========  ====================  ======
 
 On both builds the first marker reported at gap 0x41, so a scrub reports at
