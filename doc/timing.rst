@@ -63,7 +63,10 @@ Results
 -------
 
 The figures below are from ``make synth`` on the default build with the RTL
-of this release (attempt 2 of the access paths below).
+after attempt 2 of the access paths below. The release RTL has since had
+the bank, bucket unit and RAM wrapper changes of `Largest builds`_, and its
+own run is given at the end of that section (+46.9 ps with ideal clocks,
++22 ps by the layout estimate).
 
 =========================================  ====================
 Figure                                     Value
@@ -346,9 +349,23 @@ What still misses
   for the trees in a delay line (40 cycles on the default build, 71 on
   build 1, 9 at 4 levels and 2 stages), which would give up one stage.
 
-  The default build has not been synthesized on this RTL, so the figures
-  under Results are those of the RTL before this round. The changes reach it
-  too (the bank enables, the bucket unit and the scrubber).
+Default build and the scrubber
+  ``make synth`` on the default build with all of this round's changes
+  missed the clock with ideal clocks by 170.8 ps at 45 endpoints, every one
+  of them in the scrubber, from ``waiting_r`` of unit 7 to ``word_r`` of
+  units 0 and 1. The same build had met the clock with the scrubber of the
+  previous release (+71.7 ps overall). We therefore took both scrubber steps
+  above back out, so the release has the previous scrubber, and left the
+  bank, bucket unit and RAM wrapper changes in. Build 2 was timed with the
+  changed scrubber. With the previous one, its scrubber group had -4.2 ps
+  and +108.4 ps in the two runs of the previous round, so the scrubber
+  figures of build 2 above do not hold for the release.
+  ``make synth`` on the default build with the release RTL (the bank,
+  bucket unit and RAM wrapper changes, the previous scrubber) then passed:
+  +46.9 ps with ideal clocks (worst group cycle 1 of a tree level, 0 failing
+  endpoints), +22 ps by the layout estimate, 1,171,134 cells and 202,496
+  registers, in 15 minutes of wall time with ``JOBS=3``. The scrubber group
+  had +199.9 ps, the bucket unit +124.4 ps and the overflow bank +233.2 ps.
 
 
 A run of build 1 with 8 bank entries on the RTL after the tree changes (``make
