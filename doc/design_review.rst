@@ -189,7 +189,11 @@ Runs outside CI
 ---------------
 
 The rows above name these runs, which ``.ci/run`` leaves out for their time.
-Each was last run with ``JOBS=1`` on the RTL of this table.
+Each was run with ``JOBS=1`` on the RTL as it stood when this table was
+checked, before the overflow bank, bucket unit and RAM wrapper changes of
+this release. ``make synth`` was run again on the release RTL with
+``JOBS=3`` and passed (+46.9 ps with ideal clocks, +22 ps by the layout
+estimate, see :doc:`timing`); the other runs were not repeated.
 
 .. list-table::
    :header-rows: 1
