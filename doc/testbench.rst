@@ -829,45 +829,50 @@ for all its runs, so each run gets the longest limit of its batch, which is
 53,334 s in a part of the default list that holds ``ecc_scrub_race``
 (``+MAX_CYCLES=4000000``).
 
-The table gives the processor time of the steps, each measured on its own
-with its make command and one job (as a worker has on two cores), on an
-eight-core machine that other jobs kept loaded. Such load inflates processor
-time several times over: ``ecc_scrub_part`` alone took 558 s there, where
-``ecc_scrub_pass``, with 70% more cycles, took 194 s of wall time on a quiet
-machine (``dv/tests/durations.txt``). The default build's list, lint and the
-20-level build were not measured this way. One run of the largest corner
-build took up to 4.6 GB.
+The table gives the processor time of each step in two runs of
+``taskset -c 0,1 bash .ci/run`` on a clean clone, with CI=true and an empty
+HOME, on an eight-core machine whose other six cores ran other jobs. The
+first run was of the form before this release's test and RTL changes, under
+a load average of 18 to 30, and was stopped after 7,100 s, with
+``corner_t8`` unfinished and ``corner_min`` and the elaboration checks not
+run. The second run was of the release form, with the
+scrubber changes that were later taken back out (see :doc:`timing`), under a
+load average of 3 to 20, and was stopped after 90 minutes, when parts 1 and
+2 had ended (2,369 s and 2,942 s of wall time), part 3 was in its last
+tests and part 4 at 19 of its 34 tests. Such load slows a simulation several times over:
+``random_lookup`` took 41 s on a quiet machine (an earlier
+``dv/tests/durations.txt``) and 146 s to 220 s in these conditions, so the
+figures are an upper bound for a quiet machine of two cores, which has not
+been measured.
 
-====================  ======================================  ==============
-Step                  Command                                 Processor time
-====================  ======================================  ==============
-``test_part1`` to 4   ``make test TEST_PART=k/4               Not measured
+====================  ======================================  ==========  ==========
+Step                  Command                                 First run   Second run
+====================  ======================================  ==========  ==========
+``test_part1`` to 4   ``make test TEST_PART=k/4               8,707 s     4,935 s (1, 2)
                       SKIP=ecc_scrub_pass``
-``lint``              ``make lint LINT_JOBS=1``               Not measured
-``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20  Not measured
-                      BUCKET_STAGES=16 ...``
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    1,508 s
-                      NODE_STAGES=20 BUCKET_STAGES=16 ...``
-``corner_t8``         ``make test NUM_TREES=8                 711 s
-                      OVF_ENTRIES=512 ...``
-``corner_min``        ``make test PROFILE=min ...``           429 s
-``formal``            ``make formal JOBS=1``                  220 s
-``mutants``           ``make mutants JOBS=1                   177 s
+``lint``              ``make lint LINT_JOBS=1``               989 s       not reached
+``mutants``           ``make mutants JOBS=1                   254 s       not reached
                       MUTANT_PER_UNIT=2``
-``elab``              ``make elab``, default build            5 s
-``elab_deep``         ``make elab`` at 20 levels              6 s
-``elab_wide``         ``make elab``, ``ipv6`` with 8 trees    9 s
-``venv``, ``cases``   ``make venv cases``, default build      23 s
-====================  ======================================  ==============
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20  1,135 s     not reached
+                      BUCKET_STAGES=16 ...``
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    1,548 s     not reached
+                      NODE_STAGES=20 BUCKET_STAGES=16 ...``
+``formal``            ``make formal``                         232 s       not reached
+``corner_t8``         ``make test NUM_TREES=8                 stopped     not reached
+                      OVF_ENTRIES=512 ...``
+``corner_min``        ``make test PROFILE=min ...``           not run     not reached
+``elab`` (three)      ``make elab`` on three builds           not run     not reached
+``venv``, ``cases``   ``make venv cases`` on five builds      40 s        51 s
+====================  ======================================  ==========  ==========
 
-Before this change, the two-core run used 11,470 s of processor time, 7,334
-s of it the default build's list, with six simulators sharing the two cores.
-The quiet-machine times of ``dv/tests/durations.txt`` add up to 2,823 s for
-the simulations of that list. With one simulator per core we expect the
-list near those times plus the Python tests and four compiles, about 3,400
-s, and the whole run at 5,000 to 6,500 s of processor time, that is 45 to 60
-minutes on two cores with the last step ending alone. This estimate was not
-checked by a two-core run.
+Neither run reached the aim of 90 minutes (see the README's known issues).
+The quiet-machine times of the earlier ``dv/tests/durations.txt`` added up
+to 2,823 s for the simulations of the default list, against 7,817 s in
+these runs. The test times of the second run fell little when the load fell
+from 20 to 3, so load explains only part of that gap, and a quiet machine of
+two cores has not been measured. ``dv/tests/durations.txt``
+now holds the test times of these runs, which only set the order and the
+dealing of the parts.
 
 Only in ``make release``
 ~~~~~~~~~~~~~~~~~~~~~~~~
