@@ -1,27 +1,46 @@
 #!/usr/bin/env python3
-"""Run a test manifest in poppy: one batch, one compile per distinct testbench."""
+"""Run a test manifest in poppy: one run per test, one compile cache per distinct testbench."""
 
 import argparse
+import hashlib
 import json
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
-RECORD_RE = re.compile(r"^(\d+)\s+(.*)$")
 ERROR_RE = re.compile(r"^(ERROR|FATAL):")
 BUILD_ERROR_RE = re.compile(r"^(\S+:\d+: error:|poppy: error:)", re.MULTILINE)
 
+# One thread a run, because the driver already runs a test on every job.
+# Extra threads per run nearly doubled the wall time of the top-level tests.
+# A run ends at its 100th error: one error already fails it, and a mutant
+# that trips an assertion on every cycle printed gigabytes before its test
+# ended.
+SIM_FLAGS = ["--threads", "1", "--build-threads", "1", "--stop-after-errors", "100"]
 
-def row_words(test):
+
+def bench_words(test):
     words = ["--top", test["top"]]
     for file_list in test["file_lists"]:
         words += ["-f", file_list]
     for param in test["params"]:
         words += ["-G", param]
-    words += ["--seed", str(test["seed"])]
-    return words + test["plusargs"]
+    return words
+
+
+def run_words(test):
+    return bench_words(test) + ["--seed", str(test["seed"])] + test["plusargs"]
+
+
+def bench_key(test):
+    text = json.dumps(bench_words(test))
+    return f"{test['top']}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
 
 # A stream past this size keeps only its head and tail in the test's log. A
@@ -51,33 +70,120 @@ def read_stream(path):
     return text, first_error
 
 
-def verdict(record, text, timeout, first_error=None):
-    if record is None:
-        return "fail no record from the batch"
-    if record == "V EXIT status=0":
+def verdict(code, text, timeout, first_error):
+    if code is None:
+        return f"fail timed out after {timeout} s"
+    if code == 0:
         bad = [line for line in text.splitlines() if ERROR_RE.match(line)]
         if first_error is not None:
             bad.insert(0, first_error)
         return f"fail exit 0 but the log has {bad[0]!r}" if bad else "pass"
-    if record == "V NONE timeout":
-        return f"fail timed out after {timeout} s"
-    match = re.match(r"V EXIT status=(\d+)$", record)
-    if match and BUILD_ERROR_RE.search(text):
-        return f"fail could not be built (exit status {match.group(1)})"
-    if match:
-        return f"fail exit status {match.group(1)}"
-    return f"fail {record}"
+    if BUILD_ERROR_RE.search(text):
+        return f"fail could not be built (exit status {code})"
+    if code < 0:
+        return f"fail ended by signal {-code}"
+    return f"fail exit status {code}"
 
 
-def row_seconds(row):
-    """Run time of one row: its folder changes when the run opens its streams,
-    and the streams last change when it ends."""
-    try:
-        start = row.stat().st_ctime
-        end = max((row / stream).stat().st_mtime for stream in ("stdout", "stderr"))
-    except (OSError, ValueError):
+class Runner:
+    """Runs the tests in manifest order on a pool of jobs. The first test of
+    each testbench compiles it into the bench's cache, and the bench's other
+    tests wait until the cache holds its image, so that a bench is compiled
+    once and not on every job at the same time."""
+
+    def __init__(self, args, tests, work):
+        self.args = args
+        self.pending = list(tests)
+        self.work = work
+        self.lock = threading.Condition()
+        self.running = 0
+        self.compiling = set()
+        self.broken = {}
+        self.failures = 0
+
+    def cache(self, test):
+        return self.work / "cache" / bench_key(test)
+
+    # The simulator writes an image under a name of its own and then links it
+    # to its final name, so an image in the folder is whole
+    def ready(self, test):
+        return bench_key(test) in self.broken or any(self.cache(test).glob("*.image"))
+
+    def next_test(self):
+        """The first pending test whose bench is compiled, or whose bench no
+        run is compiling yet. Called with the lock held."""
+        for index, test in enumerate(self.pending):
+            key = bench_key(test)
+            if self.ready(test) or key not in self.compiling:
+                del self.pending[index]
+                if not self.ready(test):
+                    self.compiling.add(key)
+                return test
         return None
-    return max(0.0, end - start)
+
+    def run(self, test):
+        key = bench_key(test)
+        if key in self.broken:
+            Path(test["log"]).write_text(self.broken[key], encoding="utf-8")
+            Path(test["result"]).write_text("fail could not be built (see the bench's first test)\n",
+                                            encoding="utf-8")
+            return False
+        cache = self.cache(test)
+        cache.mkdir(parents=True, exist_ok=True)
+        command = [self.args.poppy, "sim", *SIM_FLAGS, "--cache", str(cache), *run_words(test)]
+        compiles = key in self.compiling
+        timeout = test.get("timeout", self.args.timeout)
+        if compiles:
+            timeout += self.args.build_timeout
+        stream_path = self.work / "runs" / f"{test['index']}.out"
+        stream_path.parent.mkdir(parents=True, exist_ok=True)
+        start = time.monotonic()
+        with stream_path.open("wb") as stream:
+            # A session of its own, so that a timeout stops the whole run
+            with subprocess.Popen(command, stdout=stream, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, start_new_session=True) as process:
+                try:
+                    code = process.wait(timeout=timeout)
+                except subprocess.TimeoutExpired:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    code = None
+        seconds = time.monotonic() - start
+        text, first_error = read_stream(stream_path)
+        header = f"$ {' '.join(command)}\n"
+        Path(test["log"]).write_text(header + text, encoding="utf-8")
+        result = verdict(code, text, timeout, first_error)
+        Path(test["result"]).write_text(result + "\n", encoding="utf-8")
+        if "seconds" in test:
+            Path(test["seconds"]).write_text(f"{seconds:.0f}\n", encoding="utf-8")
+        if compiles and not any(cache.glob("*.image")):
+            self.broken[key] = header + text
+        stream_path.unlink()
+        return result == "pass"
+
+    def worker(self):
+        while True:
+            with self.lock:
+                while True:
+                    if not self.pending:
+                        return
+                    test = self.next_test()
+                    if test is not None:
+                        break
+                    self.lock.wait(timeout=2)
+            passed = self.run(test)
+            with self.lock:
+                self.compiling.discard(bench_key(test))
+                self.failures += not passed
+                self.lock.notify_all()
+
+    def start(self):
+        threads = [threading.Thread(target=self.worker) for _ in range(max(1, self.args.jobs))]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        return 1 if self.failures else 0
 
 
 def main():
@@ -91,70 +197,16 @@ def main():
     args = parser.parse_args()
 
     tests = json.loads(Path(args.manifest).read_text(encoding="utf-8"))
-    work = Path(args.work)
-    batch = work / "batch"
-    shutil.rmtree(batch, ignore_errors=True)
-    work.mkdir(parents=True, exist_ok=True)
-
-    # Rows hold no quoting, so a test with a blank inside an argument fails here
-    runnable = []
-    for test in tests:
-        if any(re.search(r"\s", word) for word in row_words(test)):
-            Path(test["log"]).write_text("an argument holds a blank\n", encoding="utf-8")
-            Path(test["result"]).write_text("fail an argument holds a blank\n", encoding="utf-8")
-        else:
-            runnable.append(test)
-    tests = runnable
-    if not tests:
-        return 0
-    lanes = work / "lanes.txt"
-    lanes.write_text("".join(" ".join(row_words(t)) + "\n" for t in tests), encoding="utf-8")
-
-    # The batch takes one wall limit for every row, so it gets the longest
-    # limit of the manifest. Rows cannot be ended one by one, because the
-    # batch starts a row again when its process is killed.
-    batch_timeout = max(test.get("timeout", args.timeout) for test in tests)
-
-    # One thread a run, because the batch already runs a row on every core.
-    # Extra threads per run nearly doubled the wall time of the top-level tests.
-    # A run ends at its 100th error: one error already fails it, and a mutant
-    # that trips an assertion on every cycle printed gigabytes before its
-    # test ended.
-    command = [args.poppy, "batch", "--plain", "--threads", "1", "--build-threads", "1",
-               "--stop-after-errors", "100",
-               "--lanes", str(lanes), "--out", str(batch),
-               "-j", str(args.jobs), "--timeout", str(batch_timeout),
-               "--compile-timeout", str(args.build_timeout)]
-    print(" ".join(command), flush=True)
-    code = subprocess.call(command)
-    print(f"batch exit {code}", flush=True)
-
-    records = {}
-    records_path = batch / "records.txt"
-    if records_path.exists():
-        for line in records_path.read_text(encoding="utf-8").splitlines():
-            match = RECORD_RE.match(line.strip())
-            if match:
-                records[int(match.group(1))] = match.group(2).strip()
-
     for index, test in enumerate(tests):
-        row = batch / "rows" / str(index)
-        text = ""
-        first_error = None
-        for stream in ("stdout", "stderr"):
-            path = row / stream
-            if path.exists():
-                part, error = read_stream(path)
-                text += part
-                first_error = first_error or error
-        header = f"$ {args.poppy} sim --threads 1 {' '.join(row_words(test))}\n"
-        Path(test["log"]).write_text(header + text, encoding="utf-8")
-        result = verdict(records.get(index), text, batch_timeout, first_error)
-        Path(test["result"]).write_text(result + "\n", encoding="utf-8")
-        seconds = row_seconds(row)
-        if seconds is not None and "seconds" in test:
-            Path(test["seconds"]).write_text(f"{seconds:.0f}\n", encoding="utf-8")
-    return code
+        test["index"] = index
+    # A cache of an earlier run may hold images of other sources, and then
+    # no test would wait for its bench's compile
+    work = Path(args.work)
+    shutil.rmtree(work / "cache", ignore_errors=True)
+    work.mkdir(parents=True, exist_ok=True)
+    print(f"{args.poppy} sim {' '.join(SIM_FLAGS)}: {len(tests)} runs on {args.jobs} jobs",
+          flush=True)
+    return Runner(args, tests, work).start()
 
 
 if __name__ == "__main__":
