@@ -119,8 +119,8 @@ Running
 
 ``make mutants`` first runs every test that the selected rows name on the
 unchanged RTL, since a kill means nothing if the test fails anyway. It then
-builds and runs the mutants in one batch of the simulator, ``JOBS`` at a
-time, while the equivalence proofs run one after another beside the batch.
+builds and runs the mutants in the simulator, ``JOBS`` at a time, while the
+equivalence proofs run one after another beside them.
 It prints one line per row:
 
 ==================  ==========================================================

@@ -824,10 +824,8 @@ tests. The rate is 300 cycles per second of processor time, the slowest we
 measured: ``ecc_scrub_words`` on the largest corner build ran 60,000 cycles,
 start-up included, in 194 s of processor time on a loaded machine. So a
 test with the default watchdog may run 40,000 s, far longer than CI allows,
-and only a hang ends at that limit. The simulator's batch takes one limit
-for all its runs, so each run gets the longest limit of its batch, which is
-53,334 s in a part of the default list that holds ``ecc_scrub_race``
-(``+MAX_CYCLES=4000000``).
+and only a hang ends at that limit. Each run has a limit of its own, and
+the first run of a testbench gets ``BUILD_TIMEOUT`` more for the compile.
 
 The table gives the processor time of each step in two runs of
 ``taskset -c 0,1 bash .ci/run`` on a clean clone, with CI=true and an empty

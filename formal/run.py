@@ -127,7 +127,7 @@ def simulate(out, driver, timeout):
     manifest_path.write_text(json.dumps(manifest, indent=1) + "\n", encoding="utf-8")
     if not driver.strip():
         return False, "no simulator driver"
-    command = shlex.split(driver) + [str(manifest_path), str(work / "batch"), "--jobs", "1",
+    command = shlex.split(driver) + [str(manifest_path), str(work / "sim"), "--jobs", "1",
                                      "--timeout", str(timeout), "--build-timeout", str(timeout)]
     with open(work / "driver.log", "w", encoding="utf-8") as handle:
         try:
@@ -164,7 +164,7 @@ def simulate_top(out, driver, timeout):
     manifest_path.write_text(json.dumps(manifest, indent=1) + "\n", encoding="utf-8")
     if not driver.strip():
         return [(name, False, "no simulator driver") for name, _ in TOP_TESTS]
-    command = shlex.split(driver) + [str(manifest_path), str(work / "batch"), "--jobs", "1",
+    command = shlex.split(driver) + [str(manifest_path), str(work / "sim"), "--jobs", "1",
                                      "--timeout", str(timeout), "--build-timeout", str(timeout)]
     with open(work / "driver.log", "w", encoding="utf-8") as handle:
         try:

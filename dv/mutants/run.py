@@ -238,7 +238,7 @@ def main():
             "result": str(out / "logs" / f"{name}.result"),
         }
 
-    # Copies first, then the proofs beside the simulator batch
+    # Copies first, then the proofs beside the simulator runs
     manifest = []
     verdicts = {}
     to_prove = []
@@ -265,8 +265,8 @@ def main():
         else:
             manifest.insert(0, entry(f"base_{name}", tests[name], args.rtl))
 
-    # Proofs share the machine with the batch, so they take half the jobs and
-    # the batch the rest. On a single job they run first.
+    # Proofs share the machine with the simulator, so they take half the jobs and
+    # the simulator the rest. On a single job they run first.
     proofs = {}
     provers = max(1, args.jobs // 2)
     prover_pool = ThreadPoolExecutor(max_workers=provers)

@@ -250,7 +250,7 @@ def read_durations(path):
 
 
 def longest_first(tests, durations):
-    """Start the longest tests first so that the batch does not end on one of them.
+    """Start the longest tests first so that a run does not end on one of them.
     A test with no recorded time counts as long."""
     return sorted(tests, key=lambda t: -durations.get(t["name"], 10 ** 6))
 
