@@ -206,6 +206,11 @@ estimate, see :doc:`timing`); the other runs were not repeated.
        layout estimate and +71.7 ps with ideal clocks, with 1,165,767 cells.
        The three cycles of a tree level have +89.2, +99.0 and +132.7 ps,
        and those of a bucket stage +243.3, +407.2 and +149.7 ps.
+   * - ``make test-full`` (row 5)
+     - Passed in 83 minutes, the case builds included. ``full_acl`` placed
+       32,768 rules and ``full_fw`` 16,384 (245 in the overflow bank). Each
+       checked 30,000 results against the model with no mismatch, and the
+       counter sums after the load keys and after the updates.
    * - ``make formal-top`` (row 1)
      - Passed in 28 minutes: ``top_order`` to 40 cycles and ``top_write`` to
        22 cycles, both bounded, and their SVA forms in five top-level tests
