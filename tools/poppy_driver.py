@@ -99,7 +99,9 @@ class Runner:
         self.running = 0
         self.compiling = set()
         self.broken = {}
+        self.uncached = set()
         self.failures = 0
+        self.processes = set()
 
     def cache(self, test):
         return self.work / "cache" / bench_key(test)
@@ -107,7 +109,9 @@ class Runner:
     # The simulator writes an image under a name of its own and then links it
     # to its final name, so an image in the folder is whole
     def ready(self, test):
-        return bench_key(test) in self.broken or any(self.cache(test).glob("*.image"))
+        key = bench_key(test)
+        return (key in self.broken or key in self.uncached
+                or any(self.cache(test).glob("*.image")))
 
     def next_test(self):
         """The first pending test whose bench is compiled, or whose bench no
@@ -142,12 +146,16 @@ class Runner:
             # A session of its own, so that a timeout stops the whole run
             with subprocess.Popen(command, stdout=stream, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, start_new_session=True) as process:
+                with self.lock:
+                    self.processes.add(process)
                 try:
                     code = process.wait(timeout=timeout)
                 except subprocess.TimeoutExpired:
                     os.killpg(process.pid, signal.SIGKILL)
                     process.wait()
                     code = None
+                with self.lock:
+                    self.processes.discard(process)
         seconds = time.monotonic() - start
         text, first_error = read_stream(stream_path)
         header = f"$ {' '.join(command)}\n"
@@ -156,8 +164,13 @@ class Runner:
         Path(test["result"]).write_text(result + "\n", encoding="utf-8")
         if "seconds" in test:
             Path(test["seconds"]).write_text(f"{seconds:.0f}\n", encoding="utf-8")
+        # A testbench that compiles in a few seconds gets no image, and its
+        # other tests then compile it again each
         if compiles and not any(cache.glob("*.image")):
-            self.broken[key] = header + text
+            if result.startswith("fail could not be built"):
+                self.broken[key] = header + text
+            else:
+                self.uncached.add(key)
         stream_path.unlink()
         return result == "pass"
 
@@ -177,7 +190,20 @@ class Runner:
                 self.failures += not passed
                 self.lock.notify_all()
 
+    def stop(self, number, frame):
+        """Ends every run on a signal, since each run has a session of its own
+        and would outlive the driver."""
+        for process in list(self.processes):
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        os._exit(128 + number)
+
     def start(self):
+        signal.signal(signal.SIGTERM, self.stop)
+        signal.signal(signal.SIGINT, self.stop)
+        signal.signal(signal.SIGHUP, self.stop)
         threads = [threading.Thread(target=self.worker) for _ in range(max(1, self.args.jobs))]
         for thread in threads:
             thread.start()
