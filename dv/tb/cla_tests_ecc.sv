@@ -646,39 +646,114 @@ function automatic bit [511:0] ecc_line_data(string line, int table_code);
   return ecc_cut(word, ecc_readback_bits(table_code));
 endfunction
 
+// Unit and place of a word in the scrub walk, in the order of the scrubbing
+// section: trees, bucket units, actions, counters, overflow bank
+function automatic int ecc_walk_unit(ecc_scrub_item_t item);
+  case (item.table_code)
+    TBL_NODE, TBL_BASE, TBL_LEAF, TBL_ROOT: return item.tree;
+    TBL_SLOT, TBL_VIS: return NUM_TREES + item.tree;
+    TBL_ACTION: return 2 * NUM_TREES;
+    TBL_COUNTER: return 2 * NUM_TREES + 1;
+    default: return 2 * NUM_TREES + 2;
+  endcase
+endfunction
+
+function automatic longint ecc_walk_place(ecc_scrub_item_t item);
+  longint nodes;
+  longint above;
+  nodes = 0;
+  above = 0;
+  for (int level = 0; level < NODE_STAGES; level++) begin
+    if (level < item.stage) above += spec_level_depth(NODE_STAGES, level);
+    nodes += spec_level_depth(NODE_STAGES, level);
+  end
+  case (item.table_code)
+    TBL_NODE: return above + item.index;
+    TBL_BASE: return (1 + item.gen) * nodes + above + item.index;
+    TBL_LEAF: return 3 * nodes + item.index;
+    TBL_ROOT: return 3 * nodes + LEAF_COUNT + item.gen;
+    TBL_SLOT: return longint'(item.stage) * BUCKETS + item.index;
+    TBL_VIS: return longint'(BUCKET_STAGES + item.gen) * BUCKETS + item.index;
+    TBL_COUNTER: return longint'(item.stage) * COUNTER_COUNT + item.index;
+    default: return item.index;
+  endcase
+endfunction
+
+// Runs the scrubber until every item has its log entry, pulling the log as
+// it goes; returns the cycles taken
+task automatic ecc_scrub_until_logged(input ecc_scrub_item_t items[$], input longint bound,
+                                      output longint cycles);
+  bit missing;
+  longint start;
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+  start   = tb_env::cycle;
+  missing = 1'b1;
+  while (missing && tb_env::cycle - start <= bound) begin
+    repeat (256) @(posedge clk);
+    ecc_log_pull();
+    missing = 1'b0;
+    foreach (items[i])
+    if (ecc_log_count(items[i].inject == 1 ? LOGC_SCRUB_CORR : LOGC_SCRUB_ECC, items[i].loc) == 0)
+      missing = 1'b1;
+  end
+  csr_write(CSR_SCRUB_CTRL, 0);
+  cycles = tb_env::cycle - start;
+  check(!missing, $sformatf("ecc_scrub_words: broken words not all reported in %0d cycles", bound));
+  $display("ecc_scrub_words: every broken word reported in %0d cycles (bound %0d)", cycles, bound);
+endtask
+
 task automatic test_ecc_scrub_words();
   ecc_scrub_item_t items[$];
   ecc_scrub_item_t late[$];
+  bit early;
   int last_tree;
-  int last_stage;
+  int slot_stage;
   longint cycles;
   longint bound;
   int corrected[int];
   int uncorrectable[int];
   int extra;
+  int deep_level;
   int deep_index;
+  int node_tree;
+  longint last_place[int];
 
   start_up();
   ecc_log.delete();
   ecc_log_overflow = 1'b0;
   last_tree = NUM_TREES - 1;
-  last_stage = BUCKET_STAGES - 1;
+  slot_stage = BUCKET_STAGES - 1;
   // Node 200 of the last level, wrapped into a build with a shorter level
+  deep_level = NODE_STAGES - 1;
   deep_index = 200 % spec_level_depth(NODE_STAGES, NODE_STAGES - 1);
+  node_tree = 0;
+
+  // The early form keeps to words near the start of each unit's walk, so
+  // bases, leaves, roots, visibility words and counter copy B are left out,
+  // and the corrected node moves to the last tree.
+  early = selected == "ecc_scrub_words_early";
+  if (early) begin
+    slot_stage = 1;
+    deep_level = 2;
+    deep_index = 100;
+    node_tree  = last_tree;
+  end
 
   // Single-bit errors, per-generation words in generation 1
   items.push_back(ecc_scrub_item(
                   EW_NODE,
                   1,
-                  "NODE_WR tree=0 level=1 index=3 cut=DP:77 child=L,L",
-                  0,
+                  $sformatf(
+                      "NODE_WR tree=%0d level=1 index=3 cut=DP:77 child=L,L", node_tree
+                  ),
+                  node_tree,
                   0,
                   1,
                   3,
                   ecc_loc(
-                      TBL_NODE, 0, 1, -1, 3, -1)
+                      TBL_NODE, node_tree, 1, -1, 3, -1)
                   ));
-  items.push_back(ecc_scrub_item(
+  if (!early) items.push_back(ecc_scrub_item(
                   EW_BASE,
                   1,
                   "NODE_WR tree=0 level=2 index=4 lbase=0x123 gen=1",
@@ -689,7 +764,7 @@ task automatic test_ecc_scrub_words();
                   ecc_loc(
                       TBL_BASE, 0, 2, 1, 4, -1)
                   ));
-  items.push_back(ecc_scrub_item(
+  if (!early) items.push_back(ecc_scrub_item(
                   EW_LEAF,
                   1,
                   "LEAF_WR tree=0 index=0x155 bucket=7 mask=0x1",
@@ -700,7 +775,7 @@ task automatic test_ecc_scrub_words();
                   ecc_loc(
                       TBL_LEAF, 0, -1, -1, 'h155, -1)
                   ));
-  items.push_back(ecc_scrub_item(
+  if (!early) items.push_back(ecc_scrub_item(
                   EW_ROOT,
                   1,
                   $sformatf(
@@ -717,16 +792,16 @@ task automatic test_ecc_scrub_words();
                   EW_SLOT,
                   1,
                   $sformatf(
-                      "RULE_WR tree=0 stage=%0d bucket=9 id=77 prio=7 DP=5-9 act=5", last_stage
+                      "RULE_WR tree=0 stage=%0d bucket=9 id=77 prio=7 DP=5-9 act=5", slot_stage
                   ),
                   0,
                   0,
-                  last_stage,
+                  slot_stage,
                   9,
                   ecc_loc(
-                      TBL_SLOT, 0, last_stage, -1, 9, -1)
+                      TBL_SLOT, 0, slot_stage, -1, 9, -1)
                   ));
-  items.push_back(ecc_scrub_item(
+  if (!early) items.push_back(ecc_scrub_item(
                   EW_VIS,
                   1,
                   "RULE_WR tree=0 stage=0 bucket=9 vis=0x1 gen=1",
@@ -780,17 +855,17 @@ task automatic test_ecc_scrub_words();
                   EW_NODE,
                   2,
                   $sformatf(
-                      "NODE_WR tree=0 level=%0d index=%0d cut=DP:99 child=L,E", NODE_STAGES - 1,
+                      "NODE_WR tree=0 level=%0d index=%0d cut=DP:99 child=L,E", deep_level,
                       deep_index
                   ),
                   0,
                   0,
-                  NODE_STAGES - 1,
+                  deep_level,
                   deep_index,
                   ecc_loc(
-                      TBL_NODE, 0, NODE_STAGES - 1, -1, deep_index, -1)
+                      TBL_NODE, 0, deep_level, -1, deep_index, -1)
                   ));
-  items.push_back(ecc_scrub_item(
+  if (!early) items.push_back(ecc_scrub_item(
                   EW_LEAF,
                   2,
                   "LEAF_WR tree=0 index=0x166 bucket=8 mask=0x1",
@@ -835,7 +910,7 @@ task automatic test_ecc_scrub_words();
                     ecc_loc(
                         TBL_OVF, NUM_TREES, -1, -1, 7, -1)
                     ));
-  late.push_back(ecc_scrub_item(
+  if (!early) late.push_back(ecc_scrub_item(
                  EW_BASE,
                  2,
                  "NODE_WR tree=0 level=1 index=7 lbase=0x77 gen=0",
@@ -846,7 +921,7 @@ task automatic test_ecc_scrub_words();
                  ecc_loc(
                      TBL_BASE, 0, 1, 0, 7, -1)
                  ));
-  late.push_back(ecc_scrub_item(
+  if (!early) late.push_back(ecc_scrub_item(
                  EW_ROOT,
                  2,
                  "ROOT_WR tree=0 root=leaf:0x55 gen=0",
@@ -857,7 +932,7 @@ task automatic test_ecc_scrub_words();
                  ecc_loc(
                      TBL_ROOT, 0, -1, 0, -1, -1)
                  ));
-  late.push_back(ecc_scrub_item(
+  if (!early) late.push_back(ecc_scrub_item(
                  EW_VIS,
                  2,
                  "RULE_WR tree=0 stage=0 bucket=11 vis=0x1 gen=0",
@@ -892,7 +967,7 @@ task automatic test_ecc_scrub_words();
   // Counters: CTR_RD with ECC_INJECT breaks both copies of a pair
   ecc_submit("CTR_RD ctr=0x600 clear=1", 1);
   ecc_submit("CTR_RD ctr=0x601 clear=1", 2);
-  for (int c = 0; c < 2; c++) begin
+  for (int c = 0; c < (early ? 1 : 2); c++) begin
     items.push_back(ecc_scrub_item(
                     EW_COUNTER, 1, "", 0, 0, c, 'h600, ecc_loc(TBL_COUNTER, -1, c, -1, 'h600, -1)));
     items.push_back(ecc_scrub_item(
@@ -916,21 +991,36 @@ task automatic test_ecc_scrub_words();
   check(ecc_log.size() == 0, $sformatf("%0d log entries before the scrub", ecc_log.size()));
   ecc_clear_counts();
 
-  // One pass without keys
-  bound = 8 * ecc_pass_words() + 20000;
-  ecc_scrub_pass(0, bound, "ecc_scrub_words", cycles);
+  // One pass without keys, or in the early form the walks up to the last
+  // broken word of each unit, with the bound cut to those words
+  if (early) begin
+    foreach (items[i]) begin
+      int unit;
+      unit = ecc_walk_unit(items[i]);
+      if (!last_place.exists(unit) || last_place[unit] < ecc_walk_place(items[i]))
+        last_place[unit] = ecc_walk_place(items[i]);
+    end
+    bound = 20000;
+    foreach (last_place[unit]) bound += 8 * (last_place[unit] + 1);
+    ecc_scrub_until_logged(items, bound, cycles);
+  end else begin
+    bound = 8 * ecc_pass_words() + 20000;
+    ecc_scrub_pass(0, bound, "ecc_scrub_words", cycles);
+  end
   repeat (100) @(posedge clk);
   extra = 0;
   ecc_log_pull();
-  $display("MEASURE scrub_pass_idle %0d", cycles);
-  $display("MEASURE scrub_pass_words %0d", ecc_pass_words());
+  if (!early) begin
+    $display("MEASURE scrub_pass_idle %0d", cycles);
+    $display("MEASURE scrub_pass_words %0d", ecc_pass_words());
+  end
 
   foreach (items[i]) begin
     int code;
     int found;
     code  = items[i].inject == 1 ? LOGC_SCRUB_CORR : LOGC_SCRUB_ECC;
     found = ecc_log_count(code, items[i].loc);
-    check(found == 1 || (found == 2 && items[i].inject == 2), $sformatf(
+    check(found == 1 || (found == 2 && items[i].inject == 2 && !early), $sformatf(
           "scrub %s inject %0d: %0d entries of %s",
           ecc_word_name(
               items[i].word
@@ -967,8 +1057,9 @@ task automatic test_ecc_scrub_words();
   csr_expect(CSR_INT_STATUS, 32'h40, 32'h40, "INT_STATUS.LOG after the scrub");
 
   // The scrubber wrote the corrected words back
-  model.counters.set_state('h600, 0, ECC_GOOD);
-  model.counters.set_state('h600, 1, ECC_GOOD);
+  foreach (items[i])
+  if (items[i].word == EW_COUNTER && items[i].inject == 1)
+    model.counters.set_state('h600, items[i].stage, ECC_GOOD);
   foreach (items[i]) begin
     if (items[i].inject != 1) continue;
     if (items[i].word == EW_COUNTER)
@@ -1006,21 +1097,23 @@ task automatic test_ecc_scrub_words();
     ecc_expect_read(TBL_COUNTER, 0, 0, c, 'h601, '0, 2'b00, "counter cleared by the host");
 
   // A second pass finds nothing
-  ecc_log_pull();
-  ecc_log.delete();
-  ecc_log_overflow = 1'b0;
-  ecc_clear_counts();
-  ecc_scrub_pass(0, bound, "ecc_scrub_words, second pass", cycles);
-  repeat (100) @(posedge clk);
-  ecc_log_pull();
-  check(ecc_log.size() == 0 && !ecc_log_overflow, $sformatf(
-        "second pass: %0d log entries, first %s",
-        ecc_log.size(),
-        ecc_log.size() > 0 ? ecc_entry_text(
-            ecc_log[0]
-        ) : "none"
-        ));
-  ecc_expect_tables(0, 0, 0, "second pass");
+  if (!early) begin
+    ecc_log_pull();
+    ecc_log.delete();
+    ecc_log_overflow = 1'b0;
+    ecc_clear_counts();
+    ecc_scrub_pass(0, bound, "ecc_scrub_words, second pass", cycles);
+    repeat (100) @(posedge clk);
+    ecc_log_pull();
+    check(ecc_log.size() == 0 && !ecc_log_overflow, $sformatf(
+          "second pass: %0d log entries, first %s",
+          ecc_log.size(),
+          ecc_log.size() > 0 ? ecc_entry_text(
+              ecc_log[0]
+          ) : "none"
+          ));
+    ecc_expect_tables(0, 0, 0, "second pass");
+  end
 
   // A lookup test by the rules of finish_test: a few keys on the clean tables
   u_parser.push(ecc_key(80));
@@ -1119,8 +1212,12 @@ task automatic test_ecc_scrub_rate();
   longint bubbles;
   bit [31:0] position[3];
   int count;
+  int hold_keys;
+  int scrub_wait;
   string lines[$];
   if (!$value$plusargs("KEYS=%d", count)) count = 100000;
+  if (!$value$plusargs("HOLD_KEYS=%d", hold_keys)) hold_keys = 60000;
+  if (!$value$plusargs("SCRUB_WAIT=%d", scrub_wait)) scrub_wait = 20000;
   start_up();
   load_files({typed_dir, "/twelve_rule.rules"}, {typed_dir, "/twelve_rule.desc"}, rules, descs);
   arm_inject(1);
@@ -1137,8 +1234,8 @@ task automatic test_ecc_scrub_rate();
   // soon waits at one of them. Host operations to every kind of unit must
   // still complete within the update share.
   u_parser.mode = u_parser.MODE_CONTINUOUS;
-  push_random_keys(rules, 60000);
-  repeat (20000) @(posedge clk);
+  push_random_keys(rules, hold_keys);
+  repeat (scrub_wait) @(posedge clk);
   csr_read(CSR_SCRUB_POS, position[0]);
   repeat (2000) @(posedge clk);
   csr_read(CSR_SCRUB_POS, position[1]);
@@ -1164,6 +1261,7 @@ task automatic test_ecc_scrub_rate();
   end
   csr_read(CSR_SCRUB_POS, position[2]);
   $display("ecc_scrub_rate: SCRUB_POS %h after the host operations", position[2]);
+  check(u_parser.pending() > 0, "ecc_scrub_rate: the keys ran out before the host operations ended");
   wait_drain();
   csr_write(CSR_SCRUB_CTRL, 0);
 endtask
@@ -1452,10 +1550,160 @@ task automatic test_ecc_scrub_race();
            far);
 endtask
 
+// ---------------------------------------------------------------------------
+// ecc_scrub_race_early: the same race on slot words near the start of the
+// walk of bucket unit 0
+// ---------------------------------------------------------------------------
+// The visibility words come after every slot word in that walk, so
+// ecc_scrub_race waits most of a pass for its first target. Here the targets
+// are slot 0 of the same four buckets. Each bucket holds rule 10i + 1 in
+// slot 1, visible in generation 1 only, and rule 10i + 2 in slot 0, visible
+// in generation 0 only and stored with a single-bit error. No key of the
+// live generation can match slot 0, so the host may rewrite it there (rule
+// 10i + 3, action 0x48 + i). The keys of generation 0 after the next COMMIT
+// must take the new rule, and a readback must show it with no ECC flag.
+function automatic void race_slot_rules(bit gen, bit fresh[4], ref tb_rule rules[$]);
+  rules.delete();
+  for (int i = 0; i < 4; i++) begin
+    tb_rule rule;
+    rule = new();
+    rule.prio = 1;
+    if (gen) begin
+      rule.id = 10 * i + 1;
+      rule.act_index = 'h40 + i;
+    end else begin
+      rule.id = fresh[i] ? 10 * i + 3 : 10 * i + 2;
+      rule.act_index = fresh[i] ? 'h48 + i : 'h44 + i;
+    end
+    for (int f = 0; f < NUM_FIELDS; f++)
+    if (field_name(f) == "DP") begin
+      rule.op_a[f] = 1000 * i;
+      rule.op_b[f] = (i == 3) ? 65535 : 1000 * i + 999;
+    end
+    rules.push_back(rule);
+  end
+endfunction
+
+function automatic string race_slot_line(int i, int id);
+  return $sformatf(
+      "RULE_WR tree=0 stage=0 bucket=%0d id=%0d prio=1 DP=%0d-%0d act=%0d",
+      RACE_SPACING * i,
+      id,
+      1000 * i,
+      i == 3 ? 65535 : 1000 * i + 999,
+      id % 10 == 2 ? 'h44 + i : 'h48 + i
+  );
+endfunction
+
+task automatic race_slot_commit(bit gen, bit fresh[4]);
+  tb_rule rules[$];
+  race_slot_rules(gen, fresh, rules);
+  model.set_rules(rules);
+  submit_text("COMMIT");
+  ring_wait_idle();
+endtask
+
+task automatic test_ecc_scrub_race_early();
+  tb_rule none[$];
+  bit fresh[4];
+  int near;
+  int far;
+  start_up();
+  ecc_log.delete();
+  set_default_action('h3f);
+  submit_text("ACT_WR index=0x3f rec=0x0000000000000f3f");
+  for (int i = 0; i < 4; i++) begin
+    for (int k = 0; k < 3; k++)
+      submit_text($sformatf("ACT_WR index=%0d rec=0x00000000000a%04h", 'h40 + 4 * k + i,
+                            'h40 + 4 * k + i));
+    submit_text($sformatf(
+                "RULE_WR tree=0 stage=1 bucket=%0d id=%0d prio=1 DP=%0d-%0d act=%0d",
+                RACE_SPACING * i,
+                10 * i + 1,
+                1000 * i,
+                i == 3 ? 65535 : 1000 * i + 999,
+                'h40 + i
+                ));
+    ecc_submit(race_slot_line(i, 10 * i + 2), 1);
+    submit_text($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x3", i, RACE_SPACING * i));
+    fresh[i] = 1'b0;
+  end
+  submit_text("NODE_WR tree=0 level=0 index=0 cut=DP:999,DP:1999,DP:2999 child=L,L,E,L,E,E,E,L");
+
+  // Generation 1, generation 0, then generation 1 again
+  for (int g = 1; g >= 0; g--) begin
+    for (int i = 0; i < 4; i++)
+      submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x%0h gen=%0d", RACE_SPACING * i,
+                            g ? 2 : 1, g));
+    submit_text($sformatf("NODE_WR tree=0 level=0 index=0 lbase=0 gen=%0d", g));
+    submit_text($sformatf("ROOT_WR tree=0 root=0:0 gen=%0d", g));
+    race_slot_commit(g[0], fresh);
+  end
+  race_slot_commit(1'b1, fresh);
+
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_PATTERN;
+  u_parser.pattern_on = 119;
+  u_parser.pattern_period = 120;
+  ecc_feeding = 1'b1;
+  fork
+    ecc_feed(none, 4500);
+  join_none
+  csr_write(CSR_SCRUB_CTRL, 32'h1);
+
+  near = 0;
+  far  = 0;
+  for (int target = 0; target < 4; target++) begin
+    int lead;
+    int word;
+    bit [31:0] position;
+    bit found;
+    longint start;
+    word  = RACE_SPACING * target;
+    lead  = $urandom_range(2);
+
+    // Wait for the scrubber to come within a few words of the target
+    found = 1'b0;
+    start = tb_env::cycle;
+    while (!found && tb_env::cycle - start < RACE_WAIT) begin
+      repeat (4) @(posedge clk);
+      csr_read(CSR_SCRUB_POS, position);
+      found = int'(position[31:28]) == TBL_SLOT && position[27:24] == 0 && position[20:16] == 0 &&
+          int'(position[15:0]) <= word && int'(position[15:0]) >= word - lead;
+    end
+    if (found) near++;
+    else far++;
+    check(found, $sformatf(
+          "ecc_scrub_race: the walk did not reach bucket %0d within %0d cycles", word, RACE_WAIT));
+    repeat ($urandom_range(240)) @(posedge clk);
+
+    // The new rule in slot 0, live in generation 0 for a while, then back to 1
+    fresh[target] = 1'b1;
+    submit_text(race_slot_line(target, 10 * target + 3));
+    race_slot_commit(1'b0, fresh);
+    $display("ecc_scrub_race: slot 0 of bucket %0d written %0d cycles after the wait began, %s",
+             word, tb_env::cycle - start, found ? "with the scrubber within two words" :
+             "timed out");
+    ecc_expect_read(TBL_SLOT, 0, 0, 0, word, ecc_line_data(
+                    race_slot_line(target, 10 * target + 3), TBL_SLOT), 2'b00, $sformatf(
+                    "race %0d, slot 0 of bucket %0d", target, word));
+    repeat (RACE_LIVE_CYCLES) @(posedge clk);
+    race_slot_commit(1'b1, fresh);
+  end
+  csr_write(CSR_SCRUB_CTRL, 0);
+  ecc_feeding = 1'b0;
+  u_parser.flush();
+  wait_drain();
+  $display("MEASURE scrub_race_early_near %0d", near);
+  $display("ecc_scrub_race: %0d writes with the scrubber within two words, %0d timed out", near,
+           far);
+endtask
+
 function automatic bit ecc_test_known(string name);
   case (name)
     "ecc_lookup_single", "ecc_lookup_double", "ecc_scrub_words", "ecc_burst", "ecc_action_burst",
-        "ecc_scrub_rate", "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race":
+        "ecc_scrub_rate", "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race",
+        "ecc_scrub_words_early", "ecc_scrub_rate_short", "ecc_scrub_race_early":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1481,7 +1729,7 @@ end
 
 initial begin
   wait (started);
-  if (selected == "ecc_scrub_words") begin
+  if (selected == "ecc_scrub_words" || selected == "ecc_scrub_words_early") begin
     test_ecc_scrub_words();
     finish_test();
   end
@@ -1505,7 +1753,7 @@ end
 
 initial begin
   wait (started);
-  if (selected == "ecc_scrub_rate") begin
+  if (selected == "ecc_scrub_rate" || selected == "ecc_scrub_rate_short") begin
     test_ecc_scrub_rate();
     finish_test();
   end
@@ -1521,8 +1769,9 @@ end
 
 initial begin
   wait (started);
-  if (selected == "ecc_scrub_race") begin
-    test_ecc_scrub_race();
+  if (selected == "ecc_scrub_race" || selected == "ecc_scrub_race_early") begin
+    if (selected == "ecc_scrub_race") test_ecc_scrub_race();
+    else test_ecc_scrub_race_early();
     finish_test();
   end
 end
