@@ -9,7 +9,11 @@
 // whole of copy A and takes about half the cycles of a pass. Every counter
 // word waits for one free cycle in 120, and a corrected one for a second
 // one for its write-back, so each copy has a bound of its own.
-function automatic int scrub_part_pair();
+//
+// ecc_scrub_part_early breaks pair 0x100 instead and stops once copy A of it
+// is reported. Copy B then still holds its error, which a readback shows.
+function automatic int scrub_part_pair(bit early);
+  if (early) return COUNTER_COUNT > 'h200 ? 'h100 : COUNTER_COUNT / 4;
   return COUNTER_COUNT > 'h600 ? 'h600 : COUNTER_COUNT / 2;
 endfunction
 
@@ -21,6 +25,8 @@ endfunction
 
 task automatic test_ecc_scrub_part();
   tb_rule none[$];
+  bit early;
+  int copies;
   int pair;
   longint bound[2];
   longint seen[2];
@@ -34,7 +40,9 @@ task automatic test_ecc_scrub_part();
   start_up();
   ecc_log.delete();
   ecc_log_overflow = 1'b0;
-  pair = scrub_part_pair();
+  early = selected == "ecc_scrub_part_early";
+  copies = early ? 1 : 2;
+  pair = scrub_part_pair(early);
   set_default_action(ECC_MISS_ACTION);
   submit_text("ACT_WR index=0x41 rec=0x00ecc000c0de0041");
   submit_text("COMMIT");
@@ -61,11 +69,11 @@ task automatic test_ecc_scrub_part();
   stalls_start = u_parser.stall_cycles;
   keys_start   = u_parser.sent;
 
-  // Scrub until both copies are reported or copy B's bound has passed
+  // Scrub until the copies are reported or the last one's bound has passed
   csr_write(CSR_SCRUB_PASS, 0);
   csr_write(CSR_SCRUB_CTRL, 32'h1);
   start = tb_env::cycle;
-  while (seen[1] < 0 && tb_env::cycle - start <= bound[1]) begin
+  while (seen[copies-1] < 0 && tb_env::cycle - start <= bound[copies-1]) begin
     repeat (256) @(posedge clk);
     ecc_log_pull();
     for (int c = 0; c < 2; c++)
@@ -78,9 +86,9 @@ task automatic test_ecc_scrub_part();
            tb_env::cycle - start, position, passes);
   $display("ecc_scrub_part: %0d keys while scrubbing", u_parser.sent - keys_start);
   $display("MEASURE scrub_part_copy_a %0d", seen[0]);
-  $display("MEASURE scrub_part_copy_b %0d", seen[1]);
+  if (!early) $display("MEASURE scrub_part_copy_b %0d", seen[1]);
   $display("MEASURE scrub_part_stalls %0d", u_parser.stall_cycles - stalls_start);
-  for (int c = 0; c < 2; c++)
+  for (int c = 0; c < copies; c++)
     check(seen[c] >= 0 && seen[c] <= bound[c], $sformatf(
           "ecc_scrub_part: SCRUB_CORR of counter 0x%0h copy %0d after %0d cycles, bound %0d",
           pair,
@@ -96,9 +104,9 @@ task automatic test_ecc_scrub_part();
   wait_drain();
   ecc_log_pull();
 
-  // Exactly the two corrections, and the pair reads clean
+  // Exactly the corrections of the copies scrubbed, and those read clean
   for (int c = 0; c < 2; c++)
-    check(ecc_log_count(LOGC_SCRUB_CORR, loc[c]) == 1, $sformatf(
+    check(ecc_log_count(LOGC_SCRUB_CORR, loc[c]) == (c < copies), $sformatf(
           "ecc_scrub_part: %0d SCRUB_CORR entries for counter 0x%0h copy %0d",
           ecc_log_count(
               LOGC_SCRUB_CORR, loc[c]
@@ -106,16 +114,18 @@ task automatic test_ecc_scrub_part();
           pair,
           c
           ));
-  check(
-      ecc_log.size() == 2 && !ecc_log_overflow, $sformatf(
-      "ecc_scrub_part: %0d log entries (overflow %0d), expected 2", ecc_log.size(), ecc_log_overflow
-      ));
+  check(ecc_log.size() == copies && !ecc_log_overflow, $sformatf(
+        "ecc_scrub_part: %0d log entries (overflow %0d), expected %0d",
+        ecc_log.size(),
+        ecc_log_overflow,
+        copies
+        ));
   foreach (ecc_log[i]) $display("ecc_scrub_part: log %s", ecc_entry_text(ecc_log[i]));
-  ecc_expect_tables(TBL_COUNTER, 2, 0, "ecc_scrub_part");
-  model.counters.set_state(pair, 0, ECC_GOOD);
-  model.counters.set_state(pair, 1, ECC_GOOD);
+  ecc_expect_tables(TBL_COUNTER, copies, 0, "ecc_scrub_part");
+  for (int c = 0; c < copies; c++) model.counters.set_state(pair, c, ECC_GOOD);
   ecc_expect_read(TBL_COUNTER, 0, 0, 0, pair, '0, 2'b00, "counter copy A after the scrub");
-  ecc_expect_read(TBL_COUNTER, 0, 0, 1, pair, '0, 2'b00, "counter copy B after the scrub");
+  ecc_expect_read(TBL_COUNTER, 0, 0, 1, pair, '0, early ? 2'b01 : 2'b00, early ?
+                  "counter copy B, not yet scrubbed" : "counter copy B after the scrub");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -138,14 +148,17 @@ endtask
 // before the doorbell, so that the scrub has read the old word and waits
 // for its write-back when the host write arrives. Overflow entry e sends
 // keys with DP 100 + e to action 0x3f + e, and the keys around every gap
-// read the raced word and its neighbours.
+// read the raced word and its neighbours. A build with fewer than 16
+// overflow entries sends them there through rules of tree 0 instead.
+//
+// scrub_action_race_short starts at action 8 and takes six steps, whose
+// offsets are three cycles apart instead of one.
 //
 // The record is rewritten while keys of the live generation read it, which
 // the host normally avoids. The scoreboard then takes the old or the new
 // record from keys accepted before the completion was seen, and only the new
 // one after it. A scrub write-back that overtook the host write leaves the
 // old record, which the later keys and the readback show.
-localparam int SAR_FIRST = 'h40;
 localparam int SAR_STEPS_MAX = 24;
 localparam int SAR_DP = 100;
 localparam int SAR_MISS_DP = 60000;
@@ -153,8 +166,10 @@ localparam int SAR_SPACING = 64;
 localparam int SAR_READ_GAP = 32;
 localparam int SAR_UNIT_LIMIT = 300;
 
+int sar_first;
 int sar_words;
 int sar_open;
+bit sar_tree;
 
 // Key of the doorbell, far enough into the step for a gap placed LATENCY
 // cycles ahead of it
@@ -163,13 +178,86 @@ function automatic int sar_doorbell();
 endfunction
 
 function automatic int sar_miss_action();
-  return SAR_FIRST + 4 * SAR_STEPS_MAX + 8;
+  return sar_first + 4 * SAR_STEPS_MAX + 8;
 endfunction
 
 // Words from the first marker up, overflow entry e for word 0x3f + e
 function automatic int sar_word(int entry);
-  return SAR_FIRST - 1 + entry;
+  return sar_first - 1 + entry;
 endfunction
+
+// Levels of the tree that takes the place of the bank: four children a
+// node, and BUCKET_STAGES rules a leaf
+function automatic int sar_tree_levels();
+  int levels;
+  levels = 1;
+  while ((4 ** levels) * BUCKET_STAGES < sar_words) levels++;
+  return levels;
+endfunction
+
+function automatic tb_rule sar_rule(int entry);
+  tb_rule rule;
+  rule = new();
+  rule.id = entry + 1;
+  rule.prio = 1;
+  rule.act_index = sar_word(entry);
+  for (int f = 0; f < NUM_FIELDS; f++)
+  if (field_name(f) == "DP") begin
+    rule.op_a[f] = SAR_DP + entry;
+    rule.op_b[f] = SAR_DP + entry;
+  end
+  return rule;
+endfunction
+
+function automatic int sar_leaf_mask(int leaf);
+  int used;
+  used = sar_words - leaf * BUCKET_STAGES;
+  if (used > BUCKET_STAGES) used = BUCKET_STAGES;
+  return (1 << used) - 1;
+endfunction
+
+// Rule e in slot e % BUCKET_STAGES of leaf and bucket e / BUCKET_STAGES.
+// Each node cuts DP three times into four children, which cover equal runs
+// of leaves.
+task automatic sar_tree_shared();
+  int levels;
+  levels = sar_tree_levels();
+  for (int e = 0; e < sar_words; e++)
+    submit_text($sformatf("RULE_WR tree=0 stage=%0d bucket=%0d id=%0d prio=1 DP=%0d act=%0d",
+                          e % BUCKET_STAGES, e / BUCKET_STAGES, e + 1, SAR_DP + e, sar_word(e)));
+  for (int leaf = 0; leaf * BUCKET_STAGES < sar_words; leaf++)
+    submit_text($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x%0h", leaf, leaf,
+                          sar_leaf_mask(leaf)));
+  for (int level = 0; level < levels; level++)
+  for (int index = 0; index < 4 ** level; index++) begin
+    int span;
+    int first;
+    span  = 4 ** (levels - level - 1);
+    first = 4 * index * span;
+    submit_text($sformatf("NODE_WR tree=0 level=%0d index=%0d cut=DP:%0d,DP:%0d,DP:%0d child=%s",
+                          level, index, SAR_DP + (first + span) * BUCKET_STAGES - 1,
+                          SAR_DP + (first + 2 * span) * BUCKET_STAGES - 1,
+                          SAR_DP + (first + 3 * span) * BUCKET_STAGES - 1,
+                          level == levels - 1 ? "L,L,E,L,E,E,E,L" : "I,I,E,I,E,E,E,I"));
+  end
+endtask
+
+task automatic sar_tree_generation(int gen);
+  int levels;
+  levels = sar_tree_levels();
+  for (int leaf = 0; leaf * BUCKET_STAGES < sar_words; leaf++)
+    submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x%0h gen=%0d", leaf,
+                          sar_leaf_mask(leaf), gen));
+  for (int level = 0; level < levels; level++)
+  for (int index = 0; index < 4 ** level; index++)
+    if (level == levels - 1)
+      submit_text($sformatf("NODE_WR tree=0 level=%0d index=%0d lbase=%0d gen=%0d", level, index,
+                            4 * index, gen));
+    else
+      submit_text($sformatf("NODE_WR tree=0 level=%0d index=%0d nbase=%0d:%0d gen=%0d", level,
+                            index, level + 1, 4 * index, gen));
+  submit_text($sformatf("ROOT_WR tree=0 root=0:0 gen=%0d", gen));
+endtask
 
 function automatic bit sar_broken(int entry);
   return entry % 4 < 2;
@@ -247,7 +335,11 @@ task automatic sar_to_marker(output int gaps);
 endtask
 
 task automatic test_scrub_action_race();
+  tb_rule rules[$];
+  bit short_form;
   int steps;
+  int spacing;
+  int plain_steps;
   int meet;
   int gaps;
   int reports;
@@ -255,35 +347,46 @@ task automatic test_scrub_action_race();
   int order_count[2][2];
   int family_count[2];
   bit report_at_read;
-  tb_rule none[$];
 
+  short_form = selected == "scrub_action_race_short";
+  sar_first = short_form ? 8 : 'h40;
+  spacing = short_form ? 3 : 1;
   steps = OVF_ENTRIES / 4 < SAR_STEPS_MAX ? OVF_ENTRIES / 4 : SAR_STEPS_MAX;
+  sar_tree = steps < 4;
+  if (sar_tree) steps = SAR_STEPS_MAX;
+  if (short_form) steps = 6;
   if ($value$plusargs("SAR_STEPS=%d", gaps) && gaps < steps) steps = gaps;
   sar_words = 4 * steps;
+  plain_steps = steps - (steps + 1) / 3;
   if (!$value$plusargs("SAR_MEET=%d", meet)) meet = 30 - (LATENCY - 7);
   start_up();
   ecc_log.delete();
   ecc_log_overflow = 1'b0;
-  if (steps < 4) begin
-    check(1'b0, $sformatf("scrub_action_race: needs 16 overflow entries, the build has %0d",
-                          OVF_ENTRIES));
+  if (sar_tree && sar_tree_levels() >= NODE_STAGES) begin
+    check(1'b0, $sformatf("scrub_action_race: %0d rules need more than %0d levels", sar_words,
+                          NODE_STAGES));
     return;
   end
 
   // Actions first, markers and raced words with a single-bit error, then the
-  // bank in both generations
+  // bank or the tree in both generations
   csr_write(CSR_UPD_SHARE, 0);
-  model.set_rules(none);
+  rules.delete();
+  if (sar_tree) for (int e = 0; e < sar_words; e++) rules.push_back(sar_rule(e));
+  model.set_rules(rules);
   set_default_action(sar_miss_action());
   submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", sar_miss_action(),
                         sar_record(sar_miss_action(), 1'b1)));
   for (int e = 0; e < sar_words; e++)
     ecc_submit($sformatf("ACT_WR index=%0d rec=0x%016h", sar_word(e), sar_record(sar_word(e), 1'b0)),
                sar_broken(e));
+  if (sar_tree) sar_tree_shared();
   for (int g = 1; g >= 0; g--) begin
-    for (int e = 0; e < sar_words; e++)
-      submit_text($sformatf("OVF_WR tree=0 index=%0d id=%0d prio=1 DP=%0d act=%0d vis=1 gen=%0d", e,
-                            e + 1, SAR_DP + e, sar_word(e), g));
+    if (sar_tree) sar_tree_generation(g);
+    else
+      for (int e = 0; e < sar_words; e++)
+        submit_text($sformatf("OVF_WR tree=0 index=%0d id=%0d prio=1 DP=%0d act=%0d vis=1 gen=%0d",
+                              e, e + 1, SAR_DP + e, sar_word(e), g));
     submit_text("COMMIT");
     ring_wait_idle();
   end
@@ -299,13 +402,14 @@ task automatic test_scrub_action_race();
   foreach (order_count[i, j]) order_count[i][j] = 0;
   family_count = '{0, 0};
 
-  // Words 0 to 0x3e are clean, so the first marker reports at gap 0x40 if a
-  // scrub reports when it reads, or at the next gap if when it writes back
+  // The words below the first marker are clean, so it reports at gap
+  // sar_first if a scrub reports when it reads, or at the next gap if when
+  // it writes back
   sar_to_marker(gaps);
-  check(gaps == SAR_FIRST || gaps == SAR_FIRST + 1, $sformatf(
+  check(gaps == sar_first || gaps == sar_first + 1, $sformatf(
         "scrub_action_race: the first marker reported after %0d gaps, expected %0d or %0d", gaps,
-        SAR_FIRST, SAR_FIRST + 1));
-  report_at_read = gaps == SAR_FIRST;
+        sar_first, sar_first + 1));
+  report_at_read = gaps == sar_first;
   $display("scrub_action_race: first marker reported after %0d gaps", gaps);
 
   for (int j = 0; j < steps; j++) begin
@@ -318,7 +422,7 @@ task automatic test_scrub_action_race();
     entry = 4 * j + 1;
     word = sar_word(entry);
     read_first = j % 3 == 1;
-    offset = read_first ? meet + 2 * family_count[1] - steps / 3 : meet + family_count[0] - steps / 3;
+    offset = meet + spacing * ((read_first ? 2 * family_count[1] : family_count[0]) - plain_steps / 2);
     gap = 1 + (j / 3) % 3;
     family_count[read_first]++;
 
@@ -397,12 +501,13 @@ task automatic test_scrub_action_race();
 endtask
 
 function automatic bit scrub_test_known(string name);
-  return name == "ecc_scrub_part" || name == "scrub_action_race";
+  return name == "ecc_scrub_part" || name == "ecc_scrub_part_early" ||
+      name == "scrub_action_race" || name == "scrub_action_race_short";
 endfunction
 
 initial begin
   wait (started);
-  if (selected == "ecc_scrub_part") begin
+  if (selected == "ecc_scrub_part" || selected == "ecc_scrub_part_early") begin
     test_ecc_scrub_part();
     finish_test();
   end
@@ -410,7 +515,7 @@ end
 
 initial begin
   wait (started);
-  if (selected == "scrub_action_race") begin
+  if (selected == "scrub_action_race" || selected == "scrub_action_race_short") begin
     test_scrub_action_race();
     finish_test();
   end
