@@ -382,10 +382,12 @@ MUTANT_PER_UNIT ?=
 .PHONY: formal formal-top mutants release
 
 # Checks that left .ci/run for its time limit, run before each release: the
-# whole mutant table, the whole scrub pass under keys on the default build,
-# the longer lists of the other builds, and the FIFO test on builds of
-# latency 63 and 60, just below a power of two
-RELEASE_DEFAULT := ecc_scrub_pass
+# whole mutant table, the long scrub tests on the default build, the longer
+# lists of the other builds, and the FIFO test on builds of latency 63 and
+# 60, just below a power of two. CI_LONG are the long scrub tests, each but
+# ecc_scrub_pass with a short form in the CI list (see the test plan).
+CI_LONG         := ecc_scrub_pass ecc_scrub_part ecc_scrub_words ecc_scrub_rate ecc_scrub_race \
+	scrub_action_race
 RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
 	ovf_directed ovf_range ovf_epochs
 RELEASE_SHIPPED := $(RELEASE_SHORT) host_write_rate_seed30 host_write_rate_seed31 \
@@ -412,7 +414,7 @@ mutants: venv cases
 release: venv
 	@status=0; \
 	$(MAKE) --no-print-directory mutants MUTANT_TIMEOUT=900 || status=1; \
-	$(MAKE) --no-print-directory test TESTS="$(RELEASE_DEFAULT)" || status=1; \
+	$(MAKE) --no-print-directory test TESTS="$(CI_LONG)" || status=1; \
 	$(MAKE) --no-print-directory test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 \
 	  TESTS="$(RELEASE_SHIPPED) unit:*" BUILD_PLUSARGS="$(RELEASE_KEYS)" SKIP_REPEATS=1 || status=1; \
 	$(MAKE) --no-print-directory test PROFILE=ipv6 NUM_TREES=8 NODE_STAGES=20 BUCKET_STAGES=16 \
