@@ -61,6 +61,11 @@ task automatic test_ecc_scrub_part();
   u_parser.mode = u_parser.MODE_PATTERN;
   u_parser.pattern_on = 119;
   u_parser.pattern_period = 120;
+
+  // The key gaps fall in slots of copy A, so the scrubs of copy B wait for
+  // the parity hold. The early form moves the gaps by one cycle, into the
+  // slots of copy B, so that the scrubs of copy A wait for it instead.
+  if (early) u_parser.phase++;
   ecc_feeding = 1'b1;
   fork
     ecc_feed(none);
@@ -88,6 +93,9 @@ task automatic test_ecc_scrub_part();
   $display("MEASURE scrub_part_copy_a %0d", seen[0]);
   if (!early) $display("MEASURE scrub_part_copy_b %0d", seen[1]);
   $display("MEASURE scrub_part_stalls %0d", u_parser.stall_cycles - stalls_start);
+  if (early)
+    check(u_parser.stall_cycles > stalls_start,
+          "ecc_scrub_part: no key slot taken by the parity hold for copy A");
   for (int c = 0; c < copies; c++)
     check(seen[c] >= 0 && seen[c] <= bound[c], $sformatf(
           "ecc_scrub_part: SCRUB_CORR of counter 0x%0h copy %0d after %0d cycles, bound %0d",
