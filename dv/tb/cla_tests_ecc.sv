@@ -1562,6 +1562,10 @@ endtask
 // live generation can match slot 0, so the host may rewrite it there (rule
 // 10i + 3, action 0x48 + i). The keys of generation 0 after the next COMMIT
 // must take the new rule, and a readback must show it with no ECC flag.
+// Generation 1 reaches the buckets through leaves 0 to 3, which select slot
+// 1 only, and generation 0 through leaves 4 to 7, which select slot 0 only,
+// so while generation 1 is live no key reads slot 0 and the walk passes it
+// at the rate of an idle memory.
 function automatic void race_slot_rules(bit gen, bit fresh[4], ref tb_rule rules[$]);
   rules.delete();
   for (int i = 0; i < 4; i++) begin
@@ -1608,6 +1612,7 @@ task automatic test_ecc_scrub_race_early();
   bit fresh[4];
   int near;
   int far;
+  int last;
   start_up();
   ecc_log.delete();
   set_default_action('h3f);
@@ -1625,7 +1630,9 @@ task automatic test_ecc_scrub_race_early();
                 'h40 + i
                 ));
     ecc_submit(race_slot_line(i, 10 * i + 2), 1);
-    submit_text($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x3", i, RACE_SPACING * i));
+    submit_text($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x2", i, RACE_SPACING * i));
+    submit_text($sformatf("LEAF_WR tree=0 index=%0d bucket=%0d mask=0x1", 4 + i, RACE_SPACING * i
+                ));
     fresh[i] = 1'b0;
   end
   submit_text("NODE_WR tree=0 level=0 index=0 cut=DP:999,DP:1999,DP:2999 child=L,L,E,L,E,E,E,L");
@@ -1635,7 +1642,7 @@ task automatic test_ecc_scrub_race_early();
     for (int i = 0; i < 4; i++)
       submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x%0h gen=%0d", RACE_SPACING * i,
                             g ? 2 : 1, g));
-    submit_text($sformatf("NODE_WR tree=0 level=0 index=0 lbase=0 gen=%0d", g));
+    submit_text($sformatf("NODE_WR tree=0 level=0 index=0 lbase=%0d gen=%0d", g ? 0 : 4, g));
     submit_text($sformatf("ROOT_WR tree=0 root=0:0 gen=%0d", g));
     race_slot_commit(g[0], fresh);
   end
@@ -1651,8 +1658,12 @@ task automatic test_ecc_scrub_race_early();
   join_none
   csr_write(CSR_SCRUB_CTRL, 32'h1);
 
+  // SCRUB_POS shows this walk only in its turn, and the walk can pass a few
+  // words between two reads of it, so we keep the last word seen there and
+  // wait for it four words ahead of the window of the long form
   near = 0;
   far  = 0;
+  last = -1;
   for (int target = 0; target < 4; target++) begin
     int lead;
     int word;
@@ -1663,27 +1674,28 @@ task automatic test_ecc_scrub_race_early();
     lead  = $urandom_range(2);
 
     // Wait for the scrubber to come within a few words of the target
-    found = 1'b0;
     start = tb_env::cycle;
-    while (!found && tb_env::cycle - start < RACE_WAIT) begin
-      repeat (4) @(posedge clk);
+    while (last < word - lead - 4 && tb_env::cycle - start < RACE_WAIT) begin
+      @(posedge clk);
       csr_read(CSR_SCRUB_POS, position);
-      found = int'(position[31:28]) == TBL_SLOT && position[27:24] == 0 && position[20:16] == 0 &&
-          int'(position[15:0]) <= word && int'(position[15:0]) >= word - lead;
+      if (int'(position[31:28]) == TBL_SLOT && position[27:24] == 0 && position[20:16] == 0 &&
+          int'(position[15:0]) > last)
+        last = int'(position[15:0]);
     end
+    found = last >= word - lead - 4 && last <= word;
     if (found) near++;
     else far++;
     check(found, $sformatf(
-          "ecc_scrub_race: the walk did not reach bucket %0d within %0d cycles", word, RACE_WAIT));
+          "ecc_scrub_race: the walk was seen at bucket %0d when waiting for bucket %0d", last,
+          word - lead - 4));
     repeat ($urandom_range(240)) @(posedge clk);
 
     // The new rule in slot 0, live in generation 0 for a while, then back to 1
     fresh[target] = 1'b1;
     submit_text(race_slot_line(target, 10 * target + 3));
     race_slot_commit(1'b0, fresh);
-    $display("ecc_scrub_race: slot 0 of bucket %0d written %0d cycles after the wait began, %s",
-             word, tb_env::cycle - start, found ? "with the scrubber within two words" :
-             "timed out");
+    $display("ecc_scrub_race: slot 0 of bucket %0d written %0d cycles after the wait began, %s %0d",
+             word, tb_env::cycle - start, "with the walk last seen at", last);
     ecc_expect_read(TBL_SLOT, 0, 0, 0, word, ecc_line_data(
                     race_slot_line(target, 10 * target + 3), TBL_SLOT), 2'b00, $sformatf(
                     "race %0d, slot 0 of bucket %0d", target, word));
@@ -1695,8 +1707,7 @@ task automatic test_ecc_scrub_race_early();
   u_parser.flush();
   wait_drain();
   $display("MEASURE scrub_race_early_near %0d", near);
-  $display("ecc_scrub_race: %0d writes with the scrubber within two words, %0d timed out", near,
-           far);
+  $display("ecc_scrub_race: %0d writes with the walk seen within six words, %0d missed", near, far);
 endtask
 
 function automatic bit ecc_test_known(string name);
