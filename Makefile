@@ -379,7 +379,7 @@ MUTANT_TIMEOUT ?= 300
 # MUTANT_PER_UNIT=N runs the first N rows of each unit, for a shorter run
 MUTANT_PER_UNIT ?=
 
-.PHONY: formal formal-top mutants release
+.PHONY: formal formal-top mutants release ci-long
 
 # Checks that left .ci/run for its time limit, run before each release: the
 # whole mutant table, the long scrub tests on the default build, the longer
@@ -410,6 +410,10 @@ mutants: venv cases
 	  --out $(MUTANT_DIR) $(addprefix --param ,$(TOP_PARAMS)) \
 	  --top-plusarg +CASE_DIR=$(CASE_DIR) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(MUTANT_PER_UNIT),--per-unit $(MUTANT_PER_UNIT))
+
+# .ci/run leaves these out of the default build's list
+ci-long:
+	@echo $(CI_LONG)
 
 release: venv
 	@status=0; \
