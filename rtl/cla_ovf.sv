@@ -1,18 +1,17 @@
 // Overflow bank
 //
 // Every entry sits in flops and meets every key. The first compare cycle
-// corrects each entry and registers its chunk compares and fields, the second
+// registers the chunk compares and fields of each entry, the second
 // folds the match and keeps the better of each pair, and further pair levels
 // follow at one a cycle. A delay line then holds the bank's best until the
 // trees' bests reach the resolver. Table operations go through one write port
 // and one read mux over all entries, one at a time.
 //
-// Correction: each entry keeps a registered syndrome, taken from the write bus
-// with a written word and from the stored word otherwise, so the compare cycle
-// only decodes it and the XOR trees stay out of the key path. It changes at
-// the same edge as the word, so the cycle after a write compares corrected
-// data too. A flop upset that no longer fits the register fails the entry
-// closed for that lookup rather than letting it compare uncorrected data.
+// Correction: each entry keeps a corrected copy of its slot word, loaded at
+// every edge from the correction of the stored word, or from the corrected
+// write bus with a written word. The compare cycle starts from that copy, so
+// correction and compare sit in different cycles at no cost in latency. A
+// flop upset shows in the copy from the next edge on.
 module cla_ovf
   import cla_pkg::*;
   import cla_ecc_pkg::*;
@@ -242,8 +241,8 @@ module cla_ovf
     assign op_vis = {2{op_writes && i_acc_op.write_b}} & {i_acc_op.gen, !i_acc_op.gen};
 
     // Injected errors flip stored bit 0, or bits 0 and 1
-    assign flip[0]   = i_acc_op.inject == INJECT_SINGLE || i_acc_op.inject == INJECT_DOUBLE;
-    assign flip[1]   = i_acc_op.inject == INJECT_DOUBLE;
+    assign flip[0] = i_acc_op.inject == INJECT_SINGLE || i_acc_op.inject == INJECT_DOUBLE;
+    assign flip[1] = i_acc_op.inject == INJECT_DOUBLE;
 
     // Read, correction and write-back
     logic [        SLOT_WORD_W-1:0]                     read_slot;
@@ -386,15 +385,19 @@ module cla_ovf
     logic       [ecc_check_w(SLOT_W)-1:0]                 bus_slot_syndrome;
     logic       [                    1:0][VIS_WORD_W-1:0] bus_vis_word;
     logic       [              KEY_W-1:0]                 key_r;
-    logic       [        SLOT_WORD_W-1:0]                 entry_slot_word   [OVF_ENTRIES];
-    logic       [                    1:0][VIS_WORD_W-1:0] entry_vis_word    [OVF_ENTRIES];
-    candidate_t                                           entry_best        [OVF_ENTRIES];
-    fault_t                                               entry_fault       [OVF_ENTRIES];
+    logic       [        SLOT_WORD_W-1:0]                 entry_slot_word        [OVF_ENTRIES];
+    logic       [                    1:0][VIS_WORD_W-1:0] entry_vis_word         [OVF_ENTRIES];
+    candidate_t                                           entry_best             [OVF_ENTRIES];
+    fault_t                                               entry_fault            [OVF_ENTRIES];
 
-    logic [        SLOT_WORD_W-1:0]                 write_slot_word;
-    logic [        SLOT_WORD_W-1:0]                 slot_flip;
-    logic [ecc_check_w(SLOT_W)-1:0]                 flip_syndrome;
-    logic [                    1:0][VIS_WORD_W-1:0] write_vis_word;
+    logic       [        SLOT_WORD_W-1:0]                 write_slot_word;
+    logic       [        SLOT_WORD_W-1:0]                 slot_flip;
+    logic       [ecc_check_w(SLOT_W)-1:0]                 flip_syndrome;
+    logic       [                    1:0][VIS_WORD_W-1:0] write_vis_word;
+    logic       [             SLOT_W-1:0]                 bus_slot_data;
+    logic                                                 bus_slot_corrected;
+    logic                                                 bus_slot_uncorrectable;
+    logic       [         SYNDROME_W-1:0]                 bus_slot_report;
 
     cla_ecc_enc #(
         .DATA_W(SLOT_W)
@@ -431,6 +434,25 @@ module cla_ovf
     assign bus_slot_word = clearing_r ? '0 : write_slot_word ^ slot_flip;
     assign bus_slot_syndrome = clearing_r ? '0 : flip_syndrome;
     assign bus_vis_word = clearing_r ? '0 : write_vis_word;
+
+    // Corrected form of the bus word for the entries' copies. Only the two
+    // flip bits feed the correction, so it stays shallow.
+    cla_ecc_fix #(
+        .DATA_W(SLOT_W)
+    ) u_bus_fix (
+        .i_word         (bus_slot_word),
+        .i_syndrome     (bus_slot_syndrome),
+        .o_data         (bus_slot_data),
+        .o_corrected    (bus_slot_corrected),
+        .o_uncorrectable(bus_slot_uncorrectable)
+    );
+
+    cla_ovf_syndrome #(
+        .DATA_W(SLOT_W)
+    ) u_bus_report (
+        .i_syndrome(bus_slot_syndrome),
+        .o_syndrome(bus_slot_report)
+    );
 
     always_ff @(posedge i_clk) begin
       key_r <= i_key;
@@ -476,23 +498,26 @@ module cla_ovf
       logic [  SYNDROME_W-1:0] syndrome;
 
       cla_ovf_entry u_entry (
-          .i_clk          (i_clk),
-          .i_gen          (look_gen_r[1]),
-          .i_key          (key_r),
-          .i_write_slot   (write_slot),
-          .i_write_vis    (write_vis),
-          .i_slot_word    (bus_slot_word),
-          .i_slot_syndrome(bus_slot_syndrome),
-          .i_vis_word     (bus_vis_word),
-          .o_slot_word    (entry_slot_word[e]),
-          .o_vis_word     (entry_vis_word[e]),
-          .o_hit          (hit),
-          .o_prio         (prio),
-          .o_rule_id      (rule_id),
-          .o_action       (action),
-          .o_error        (error),
-          .o_corrected    (corrected),
-          .o_syndrome     (syndrome)
+          .i_clk               (i_clk),
+          .i_gen               (look_gen_r[1]),
+          .i_key               (key_r),
+          .i_write_slot        (write_slot),
+          .i_write_vis         (write_vis),
+          .i_slot_word         (bus_slot_word),
+          .i_slot_data         (bus_slot_data),
+          .i_slot_corrected    (bus_slot_corrected),
+          .i_slot_uncorrectable(bus_slot_uncorrectable),
+          .i_slot_report       (bus_slot_report),
+          .i_vis_word          (bus_vis_word),
+          .o_slot_word         (entry_slot_word[e]),
+          .o_vis_word          (entry_vis_word[e]),
+          .o_hit               (hit),
+          .o_prio              (prio),
+          .o_rule_id           (rule_id),
+          .o_action            (action),
+          .o_error             (error),
+          .o_corrected         (corrected),
+          .o_syndrome          (syndrome)
       );
 
       assign entry_best[e] = '{hit: hit, prio: prio, rule_id: rule_id, action: action};

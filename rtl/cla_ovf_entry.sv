@@ -1,13 +1,12 @@
-// One overflow entry: its flops, its registered syndrome and the first
-// compare cycle
+// One overflow entry: its flops, its corrected copy and the first compare
+// cycle
 //
-// The syndrome register takes the write bus's syndrome with a written word
-// and the stored word's own syndrome otherwise, so from every edge on it
-// describes the stored word. The first compare cycle corrects the word with
-// it, runs the chunk compares and registers every flag and field that the
-// lookup needs, and the rule match folds one cycle later. A flop upset between
-// two edges leaves a register that no longer fits the word, and the entry then
-// fails closed for that lookup.
+// Besides the stored word, the entry keeps a corrected copy of its data with
+// the ECC flags and the reported syndrome. A write loads the copy from the
+// corrected form of the write bus, and every other edge loads it from the
+// correction of the stored word, so the copy always shows the word as it was
+// at the last edge. The first compare cycle then starts from flops, and the
+// correction runs in the cycle before. The rule match folds one cycle later.
 module cla_ovf_entry
   import cla_pkg::*;
   import cla_ecc_pkg::*;
@@ -24,7 +23,10 @@ module cla_ovf_entry
     input  logic                                    i_write_slot,
     input  logic [             1:0]                 i_write_vis,
     input  logic [ SLOT_WORD_W-1:0]                 i_slot_word,
-    input  logic [     CHECK_W-1:0]                 i_slot_syndrome,
+    input  logic [      SLOT_W-1:0]                 i_slot_data,
+    input  logic                                    i_slot_corrected,
+    input  logic                                    i_slot_uncorrectable,
+    input  logic [  SYNDROME_W-1:0]                 i_slot_report,
     input  logic [             1:0][VIS_WORD_W-1:0] i_vis_word,
     output logic [ SLOT_WORD_W-1:0]                 o_slot_word,
     output logic [             1:0][VIS_WORD_W-1:0] o_vis_word,
@@ -41,12 +43,15 @@ module cla_ovf_entry
   localparam int unsigned VIS_CHECK_W = ecc_check_w(1);
 
   // ---------------------------------------------------------------------------
-  // Storage
+  // Storage and corrected copy
   // ---------------------------------------------------------------------------
   logic [SLOT_WORD_W-1:0]                 slot_word_r;
-  logic [    CHECK_W-1:0]                 syndrome_r;
-  logic [    CHECK_W-1:0]                 stored_syndrome;
   logic [            1:0][VIS_WORD_W-1:0] vis_word_r;
+  logic [    CHECK_W-1:0]                 stored_syndrome;
+  logic [     SLOT_W-1:0]                 stored_data;
+  logic                                   stored_corrected;
+  logic                                   stored_uncorrectable;
+  logic [ SYNDROME_W-1:0]                 stored_report;
 
   cla_ecc_syn #(
       .DATA_W(SLOT_W)
@@ -55,12 +60,42 @@ module cla_ovf_entry
       .o_syndrome(stored_syndrome)
   );
 
+  cla_ecc_fix #(
+      .DATA_W(SLOT_W)
+  ) u_slot_fix (
+      .i_word         (slot_word_r),
+      .i_syndrome     (stored_syndrome),
+      .o_data         (stored_data),
+      .o_corrected    (stored_corrected),
+      .o_uncorrectable(stored_uncorrectable)
+  );
+
+  cla_ovf_syndrome #(
+      .DATA_W(SLOT_W)
+  ) u_slot_report (
+      .i_syndrome(stored_syndrome),
+      .o_syndrome(stored_report)
+  );
+
+  logic [    SLOT_W-1:0] slot_r;
+  logic                  slot_corrected_r;
+  logic                  slot_uncorrectable_r;
+  logic [SYNDROME_W-1:0] slot_syndrome_r;
+
+  // The write select comes last, ahead of the copy, to keep the entry's
+  // high-fanout enable off the syndrome tree
   always_ff @(posedge i_clk) begin
     if (i_write_slot) begin
-      slot_word_r <= i_slot_word;
-      syndrome_r  <= i_slot_syndrome;
+      slot_word_r          <= i_slot_word;
+      slot_r               <= i_slot_data;
+      slot_corrected_r     <= i_slot_corrected;
+      slot_uncorrectable_r <= i_slot_uncorrectable;
+      slot_syndrome_r      <= i_slot_report;
     end else begin
-      syndrome_r <= stored_syndrome;
+      slot_r               <= stored_data;
+      slot_corrected_r     <= stored_corrected;
+      slot_uncorrectable_r <= stored_uncorrectable;
+      slot_syndrome_r      <= stored_report;
     end
     for (int g = 0; g < 2; g++) begin
       if (i_write_vis[g]) vis_word_r[g] <= i_vis_word[g];
@@ -70,28 +105,7 @@ module cla_ovf_entry
   assign o_slot_word = slot_word_r;
   assign o_vis_word  = vis_word_r;
 
-  // ---------------------------------------------------------------------------
-  // Correction
-  // ---------------------------------------------------------------------------
-  logic [SLOT_W-1:0] slot;
-  logic              slot_corrected;
-  logic              slot_uncorrectable;
-  logic              stale;
-
-  cla_ecc_fix #(
-      .DATA_W(SLOT_W)
-  ) u_slot_fix (
-      .i_word         (slot_word_r),
-      .i_syndrome     (syndrome_r),
-      .o_data         (slot),
-      .o_corrected    (slot_corrected),
-      .o_uncorrectable(slot_uncorrectable)
-  );
-
-  // The register holds the syndrome of the word as it was at the last edge,
-  // so a difference is an upset since then
-  assign stale = stored_syndrome != syndrome_r;
-
+  // Visibility correction
   logic [1:0]                  vis_bit;
   logic [1:0]                  vis_corrected;
   logic [1:0]                  vis_uncorrectable;
@@ -116,16 +130,6 @@ module cla_ovf_entry
     );
   end
 
-  // Syndrome of the lowest failing segment
-  logic [SYNDROME_W-1:0] slot_syndrome;
-
-  cla_ovf_syndrome #(
-      .DATA_W(SLOT_W)
-  ) u_slot_report (
-      .i_syndrome(syndrome_r),
-      .o_syndrome(slot_syndrome)
-  );
-
   // ---------------------------------------------------------------------------
   // First compare cycle
   // ---------------------------------------------------------------------------
@@ -137,20 +141,18 @@ module cla_ovf_entry
   logic [SYNDROME_W-1:0] syndrome;
 
   assign seen = vis_bit[i_gen] || vis_uncorrectable[i_gen];
-  assign any_uncorrectable = slot_uncorrectable || (|vis_uncorrectable);
-  assign any_corrected = slot_corrected || (|vis_corrected);
-  assign candidate = vis_bit[i_gen] && slot[SLOT_VALID_OFF] && !any_uncorrectable && !stale;
+  assign any_uncorrectable = slot_uncorrectable_r || (|vis_uncorrectable);
+  assign any_corrected = slot_corrected_r || (|vis_corrected);
+  assign candidate = vis_bit[i_gen] && slot_r[SLOT_VALID_OFF] && !any_uncorrectable;
 
-  // Order: slot word, visibility of generation 0, then of generation 1. The
-  // stale check stays out of it, which keeps the stored word's syndrome tree
-  // off this path, so an upset reports the syndrome from before it.
+  // Order: slot word, visibility of generation 0, then of generation 1
   always_comb begin
     if (any_uncorrectable) begin
-      if (slot_uncorrectable) syndrome = slot_syndrome;
+      if (slot_uncorrectable_r) syndrome = slot_syndrome_r;
       else if (vis_uncorrectable[0]) syndrome = SYNDROME_W'(vis_syndrome[0]);
       else syndrome = SYNDROME_W'(vis_syndrome[1]);
     end else begin
-      if (slot_corrected) syndrome = slot_syndrome;
+      if (slot_corrected_r) syndrome = slot_syndrome_r;
       else if (vis_corrected[0]) syndrome = SYNDROME_W'(vis_syndrome[0]);
       else syndrome = SYNDROME_W'(vis_syndrome[1]);
     end
@@ -160,7 +162,7 @@ module cla_ovf_entry
 
   cla_rule_match u_match (
       .i_clk  (i_clk),
-      .i_match(slot[SLOT_MATCH_W-1:0]),
+      .i_match(slot_r[SLOT_MATCH_W-1:0]),
       .i_key  (i_key),
       .o_match(match)
   );
@@ -169,12 +171,12 @@ module cla_ovf_entry
 
   always_ff @(posedge i_clk) begin
     candidate_r <= candidate;
-    o_error     <= seen && (any_uncorrectable || stale);
+    o_error     <= seen && any_uncorrectable;
     o_corrected <= seen && any_corrected;
     o_syndrome  <= syndrome;
-    o_prio      <= slot[SLOT_PRIO_OFF+:PRIO_W];
-    o_rule_id   <= slot[SLOT_RULE_OFF+:RULE_ID_W];
-    o_action    <= slot[SLOT_ACTION_OFF+:ACTION_IDX_W];
+    o_prio      <= slot_r[SLOT_PRIO_OFF+:PRIO_W];
+    o_rule_id   <= slot_r[SLOT_RULE_OFF+:RULE_ID_W];
+    o_action    <= slot_r[SLOT_ACTION_OFF+:ACTION_IDX_W];
   end
 
   assign o_hit = candidate_r && match;
@@ -195,9 +197,17 @@ module cla_ovf_entry
   a_candidate_seen :
   assert property (@(posedge i_clk) candidate |-> seen);
 
-  // An upset entry never offers its rule
-  a_stale_no_candidate :
-  assert property (@(posedge i_clk) stale |-> !candidate);
+  // The copy is the correction of the stored word, unless the word changed
+  // between edges (an upset), which the copy shows only after the next edge
+  a_copy_current :
+  assert property (@(posedge i_clk) !$isunknown(
+      slot_word_r
+  ) && (slot_word_r == $past(
+      slot_word_r
+  ) || $past(
+      i_write_slot
+  )) |-> {slot_r, slot_corrected_r, slot_uncorrectable_r, slot_syndrome_r} ==
+      {stored_data, stored_corrected, stored_uncorrectable, stored_report});
 `endif
 
 endmodule

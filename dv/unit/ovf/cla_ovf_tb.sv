@@ -212,9 +212,7 @@ module cla_ovf_tb;
   // ---------------------------------------------------------------------------
   typedef logic [SLOT_W-1:0] slot_word_t;
 
-  // Fault codes of a word: 0 none, 1 single bit, 2 double bit, and for the
-  // slot word 3, a flop upset that the entry's syndrome register has not seen.
-  // Such an upset fails closed and reports the syndrome from before it.
+  // Fault codes of a word: 0 none, 1 single bit, 2 double bit
   typedef struct {
     slot_word_t slot;
     int         slot_fault;
@@ -308,7 +306,6 @@ module cla_ovf_tb;
   endfunction
 
   function automatic bit entry_has(input entry_t entry, input int kind);
-    if (kind == 2 && entry.slot_fault == 3) return 1'b1;
     return entry.slot_fault == kind || entry.vis_fault[0] == kind || entry.vis_fault[1] == kind;
   endfunction
 
@@ -898,7 +895,6 @@ module cla_ovf_tb;
   bit running;
   bit upset_request;
   event upset_event;
-  logic [KEY_W-1:0] last_key;
   bit last_gen;
   bit last_valid;
   bit traffic_on;
@@ -976,7 +972,6 @@ module cla_ovf_tb;
       key = $urandom_range(3) == 0 ? key_near(model[e].slot) : key_inside(model[e].slot);
     end
     last_valid = 1'b1;
-    last_key = key;
     last_gen = gen;
     slot = int'((cycle + longint'(LAT)) % longint'(RING));
     expected = model_lookup(key, gen, -1, zero_entry(), tie, decided);
@@ -1001,25 +996,15 @@ module cla_ovf_tb;
     end
   endtask
 
-  // Flop upset of entry 0: the key driven in the cycle before meets the
-  // flipped bit with the old syndrome and must fail closed, every later key
-  // sees a corrected entry
-
+  // Flop upset of entry 0: the key driven in the cycle before is in its first
+  // compare cycle and keeps the result of the word from before the upset,
+  // which drive_key expected already. Every later key sees a corrected entry.
   task automatic apply_upset();
     entry_t entry;
-    bit tie;
-    logic [31:0] decided;
-    int slot;
     upset_request = 1'b0;
     ->upset_event;
     entry = model[0];
-    if (last_valid) begin
-      entry.slot_fault = 3;
-      slot = int'((cycle - 1 + longint'(LAT)) % longint'(RING));
-      expect_ring[slot][0] = model_lookup(last_key, last_gen, 0, entry, tie, decided);
-      expect_count[slot] = 1;
-      if (expect_ring[slot][0].error) count_upset++;
-    end
+    if (last_valid && (entry.vis[last_gen] || entry.vis_fault[last_gen] == 2)) count_upset++;
     entry.slot_fault = 1;
     model_set(0, entry);
   endtask
@@ -1419,7 +1404,7 @@ module cla_ovf_tb;
              test_name, count_hit, count_miss, count_error, count_corrected, count_tie);
     $display("  %0d keys during a write, %0d writes, %0d reads, %0d scrubs, %0d cancelled,",
              count_either, count_writes, count_reads, count_scrubs, count_cancelled);
-    $display("  %0d keys failed closed on an upset", count_upset);
+    $display("  %0d keys met a flop upset in their first compare cycle", count_upset);
     $display("  %0d lookups decided by the rule id, compares decided at bits 0x%08h",
              count_rule_decided, decided_bits);
     $display("  empty bank: %0d operations, %0d returns, %0d stray cancels", count_empty_ops,
