@@ -189,7 +189,8 @@ function automatic int sar_miss_action();
   return sar_first + 4 * SAR_STEPS_MAX + 8;
 endfunction
 
-// Words from the first marker up, overflow entry e for word 0x3f + e
+// Words from the first marker up, rule or overflow entry e for word e + 0x3f
+// (e + 7 in the short form)
 function automatic int sar_word(int entry);
   return sar_first - 1 + entry;
 endfunction
