@@ -282,10 +282,11 @@ race on the smaller tables of that build.
 Results
 -------
 
-CI runs the whole list but ``ecc_scrub_pass`` on the default build (it
-covers the first 60% of that pass with ``ecc_scrub_part``) and shorter lists
-on the other shipped builds and the corner builds, as set out in the "Builds
-in CI" section of :doc:`testbench`. Every test that CI runs passes except
+CI runs the whole list on the default build but the long scrub tests named
+by ``CI_LONG`` in the Makefile, whose short forms run in their place (see
+`Short forms in CI`_), and shorter lists on the other shipped builds and the
+corner builds, as set out in the "Builds in CI" section of :doc:`testbench`.
+``make release`` runs the tests of ``CI_LONG`` on the default build. Every test that CI runs passes except
 those listed in ``dv/tests/known_failures.txt``, which lists none on the
 shipped builds.
 
@@ -320,85 +321,95 @@ that of segment 0 after the injection: one flipped data bit 0 gives
 0x23 for a root, 0x07 for a visibility bit), two flipped bits give 0x06, or
 0x02 for a one-bit word.
 
-==========================  ===================================================
-Test                        What it checks
-==========================  ===================================================
-``ecc_lookup_single``       For each table kind (node, base, leaf, root, slot,
-                            visibility, action, overflow entry, overflow
-                            visibility bit, counter through ``CTR_RD``), ten
-                            keys 21 cycles apart after a single-bit injection.
-                            Results are exact, ``ECC_CORR_CNT`` and
-                            ``ECC_CORR_T[k]`` count the lookups that read the
-                            word (two for a counter, whose first hit in each
-                            copy writes it back), no other table counts, and
-                            the log holds one ``LOOKUP_CORR`` per lookup up to
-                            eight, with ``OVERFLOW`` beyond, each naming the
-                            word and its syndrome.
-``ecc_lookup_double``       The same with a double-bit injection: the readers
-                            fail closed and count on ``FAIL_COUNTER``
-                            (``ACTION_ECC`` for the action, ``COUNTER_ECC``
-                            with a restart at 1 for a counter, ``LOOKUP_ECC``
-                            otherwise), ``ECC_UNCORR_CNT`` and
-                            ``ECC_UNCORR_T[k]`` count them.
-``ecc_scrub_words``         Single-bit errors in 11 words and double-bit errors
-                            in 11 others that no key reads, every table kind,
-                            both counter copies. One scrub pass without keys
-                            must log each once (``SCRUB_CORR`` or
-                            ``SCRUB_ECC``), count it in ``ECC_CORR_T`` or
-                            ``ECC_UNCORR_T`` and not in ``ECC_CORR_CNT`` or
-                            ``ECC_UNCORR_CNT``. A readback then shows the
-                            corrected words clean and the others still
-                            uncorrectable, the host rewrites those, and a
-                            second pass logs nothing.
-``ecc_burst``               An uncorrectable slot 0 of bucket 5 under 20,000
-                            keys on every cycle with the consumer ready. Only
-                            the keys with DP up to 1000 fail (keys through
-                            leaf 10 use the same bucket but not slot 0), no
-                            stall and no bubble, 16 ``LOOKUP_ECC`` entries and
-                            ``OVERFLOW``.
-``ecc_action_burst``        The same with action record 0x40 stored with a
-                            double-bit error. The keys that reach it (DP up
-                            to 1000, and DP 40000 to 50000 where the bank has
-                            entry 3) fail closed and count on
-                            ``FAIL_COUNTER`` in the copy of their own cycle.
-                            Every hit field and the final ``CTR_RD`` sums of
-                            ``FAIL_COUNTER``, 0x41 and 0x42 must match the
-                            model, ``ECC_UNCORR_CNT`` and
-                            ``ECC_UNCORR_T[ACTION]`` count the failed
-                            lookups, and the log holds 16 ``ACTION_ECC``
-                            entries with ``OVERFLOW``.
-``ecc_scrub_rate``          The scrubber on with 100,000 keys on every cycle
-                            and the consumer ready: no input stall, no result
-                            bubble. Then a host operation to each kind of unit
-                            while keys keep every cycle busy, each of which
-                            must complete.
-``ecc_scrub_reset``         Reset at a random point of a pass with keys
-                            flowing, a ``SCRUB_CTRL`` read in the first cycle
-                            after it, reset values of the scrub and ECC
-                            registers, a key offered from the first cycle,
-                            then the scrubber on the reloaded table.
-``ecc_scrub_race``          Host rewrites of visibility words that hold a
-                            single-bit error, timed against the scrubber
-                            (below).
-``ecc_scrub_pass``          A whole pass with keys in 119 of 120 cycles, with
-                            both copies of counter 0x600 corrected on the way
-                            (below).
-``ecc_scrub_part``          The first part of that pass, on the same table and
-                            keys: both copies of counter 0x600 corrected, each
-                            within its bound, and no other log entry (below).
-``scrub_action_race``       Host rewrites of action records that keys read,
-                            each timed to the cycle against the scrub of the
-                            same record (below).
-``key_profile_edges``       All eight profiles reprogrammed, profile 0
-                            included, and keys choosing one at random: the key
-                            packed against bit 511, one-bit fields, fields one
-                            bit short, ``WIDTH`` up to 255 (cut to the field),
-                            fields that start at bit 511 or run past it, empty
-                            fields and overlaps.
-``key_profile_switch``      One profile register rewritten between keys, for
-                            every field, out to the top of the header vector
-                            and back.
-==========================  ===================================================
+============================  ===================================================
+Test                          What it checks
+============================  ===================================================
+``ecc_lookup_single``         For each table kind (node, base, leaf, root, slot,
+                              visibility, action, overflow entry, overflow
+                              visibility bit, counter through ``CTR_RD``), ten
+                              keys 21 cycles apart after a single-bit injection.
+                              Results are exact, ``ECC_CORR_CNT`` and
+                              ``ECC_CORR_T[k]`` count the lookups that read the
+                              word (two for a counter, whose first hit in each
+                              copy writes it back), no other table counts, and
+                              the log holds one ``LOOKUP_CORR`` per lookup up to
+                              eight, with ``OVERFLOW`` beyond, each naming the
+                              word and its syndrome.
+``ecc_lookup_double``         The same with a double-bit injection: the readers
+                              fail closed and count on ``FAIL_COUNTER``
+                              (``ACTION_ECC`` for the action, ``COUNTER_ECC``
+                              with a restart at 1 for a counter, ``LOOKUP_ECC``
+                              otherwise), ``ECC_UNCORR_CNT`` and
+                              ``ECC_UNCORR_T[k]`` count them.
+``ecc_scrub_words``           Single-bit errors in 11 words and double-bit errors
+                              in 11 others that no key reads, every table kind,
+                              both counter copies. One scrub pass without keys
+                              must log each once (``SCRUB_CORR`` or
+                              ``SCRUB_ECC``), count it in ``ECC_CORR_T`` or
+                              ``ECC_UNCORR_T`` and not in ``ECC_CORR_CNT`` or
+                              ``ECC_UNCORR_CNT``. A readback then shows the
+                              corrected words clean and the others still
+                              uncorrectable, the host rewrites those, and a
+                              second pass logs nothing.
+``ecc_scrub_words_early``     The same checks on words near the start of each
+                              unit's walk (below).
+``ecc_burst``                 An uncorrectable slot 0 of bucket 5 under 20,000
+                              keys on every cycle with the consumer ready. Only
+                              the keys with DP up to 1000 fail (keys through
+                              leaf 10 use the same bucket but not slot 0), no
+                              stall and no bubble, 16 ``LOOKUP_ECC`` entries and
+                              ``OVERFLOW``.
+``ecc_action_burst``          The same with action record 0x40 stored with a
+                              double-bit error. The keys that reach it (DP up
+                              to 1000, and DP 40000 to 50000 where the bank has
+                              entry 3) fail closed and count on
+                              ``FAIL_COUNTER`` in the copy of their own cycle.
+                              Every hit field and the final ``CTR_RD`` sums of
+                              ``FAIL_COUNTER``, 0x41 and 0x42 must match the
+                              model, ``ECC_UNCORR_CNT`` and
+                              ``ECC_UNCORR_T[ACTION]`` count the failed
+                              lookups, and the log holds 16 ``ACTION_ECC``
+                              entries with ``OVERFLOW``.
+``ecc_scrub_rate``            The scrubber on with 100,000 keys on every cycle
+                              and the consumer ready: no input stall, no result
+                              bubble. Then a host operation to each kind of unit
+                              while keys keep every cycle busy, each of which
+                              must complete while keys are still queued.
+``ecc_scrub_rate_short``      The same with 20,000 keys, and the host
+                              operations after 4,000 cycles of a queue of
+                              12,000 keys (``+KEYS``, ``+SCRUB_WAIT``,
+                              ``+HOLD_KEYS``).
+``ecc_scrub_reset``           Reset at a random point of a pass with keys
+                              flowing, a ``SCRUB_CTRL`` read in the first cycle
+                              after it, reset values of the scrub and ECC
+                              registers, a key offered from the first cycle,
+                              then the scrubber on the reloaded table.
+``ecc_scrub_race``            Host rewrites of visibility words that hold a
+                              single-bit error, timed against the scrubber
+                              (below).
+``ecc_scrub_race_early``      The same race on slot words of the same buckets
+                              (below).
+``ecc_scrub_pass``            A whole pass with keys in 119 of 120 cycles, with
+                              both copies of counter 0x600 corrected on the way
+                              (below).
+``ecc_scrub_part``            The first part of that pass, on the same table and
+                              keys: both copies of counter 0x600 corrected, each
+                              within its bound, and no other log entry (below).
+``ecc_scrub_part_early``      The same up to copy A of counter 0x100 (below).
+``scrub_action_race``         Host rewrites of action records that keys read,
+                              each timed to the cycle against the scrub of the
+                              same record (below).
+``scrub_action_race_short``   The same race in six steps from action 8 (below).
+``key_profile_edges``         All eight profiles reprogrammed, profile 0
+                              included, and keys choosing one at random: the key
+                              packed against bit 511, one-bit fields, fields one
+                              bit short, ``WIDTH`` up to 255 (cut to the field),
+                              fields that start at bit 511 or run past it, empty
+                              fields and overlaps.
+``key_profile_switch``        One profile register rewritten between keys, for
+                              every field, out to the top of the header vector
+                              and back.
+============================  ===================================================
 
 Some location fields of a log entry are not defined by :doc:`interface` for
 every table, and the tests leave them unchecked: the generation of shared
@@ -440,8 +451,8 @@ it plus four, eight cycles for each of those words, plus 20,000. That is
 TESTS=ecc_scrub_part`` on the default build, copy A was reported after
 184,630 cycles and copy B after 1,167,475, with 1,537 key slots taken by the
 parity hold, so the test covers about 60% of the pass within the default
-cycle watchdog. It runs in ``.ci/run``, and ``ecc_scrub_pass`` in ``make
-release``.
+cycle watchdog. It runs in ``make release`` with ``ecc_scrub_pass``, and its
+short form in CI (see `Short forms in CI`_).
 
 Scrub and host write race
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -638,7 +649,17 @@ which the later keys and the readback at the end would show. The test also
 checks that every record reads back clean and that the log holds only
 ``LOOKUP_CORR`` and ``SCRUB_CORR`` entries of broken words with the syndrome
 of the injected bit. It runs one step per four overflow entries, up to 24
-steps, and needs at least four.
+steps.
+
+A build with fewer than 16 overflow entries (``OVF_ENTRIES=0``, or 8 on the
+layout's reduced build) sends the keys to the same actions through tree 0
+instead, and takes 24 steps. Rule ``e`` sits in slot ``e % BUCKET_STAGES``
+of bucket and leaf ``e / BUCKET_STAGES``, with the same DP, action, id and
+priority as the bank entry. Each node cuts DP three times into four
+children that cover equal runs of leaves, with as many levels as the 96
+rules need (three on the ``min`` build, where a leaf holds two rules). Both
+generations have the same rules, so only the bases, roots and visibility
+words are written twice.
 
 The test ran through ``make test TEST_LIST=<list>``, the list holding its
 line, on two builds:
@@ -658,6 +679,88 @@ result matched the model (53,707 on the default build, 64,685 on the
 other) and every record read back clean as last written. The times are wall
 times on a machine loaded by other jobs (load average near 20). The test
 was not run on the ``ipv6`` or eight-tree builds or in Verilator.
+
+With the rules in tree 0 the test ran through ``make test
+TESTS=scrub_action_race`` with the build's parameters on the command line,
+on the ``min`` build without a bank (``PROFILE=min NUM_TREES=1
+NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=0``) and on the layout's reduced
+build (the Makefile's ``PNR_BUILD``, 8 overflow entries):
+
+=============================  ==============  ===========  ====================  ======
+Build                          Offsets         Scrub first  Change between        Time
+                               without a read  / host       (scrub first, host
+                               gap (keys)      first        first)
+=============================  ==============  ===========  ====================  ======
+``min``, no bank               -5 to 10        5 / 11       -1 and 0              60 s
+Layout's reduced build         -7 to 8         6 / 10       -2 and -1             31 s
+=============================  ==============  ===========  ====================  ======
+
+On both the first marker reported at gap 0x41 and the 8 steps with a read
+gap were all scrub first, and every result matched the model (46,971 and
+47,523 results).
+
+Short forms in CI
+~~~~~~~~~~~~~~~~~
+
+Five long scrub tests walk a large part of a scrub pass, which took about a
+quarter of the default build's processor time in CI. Each has a short form
+that runs on the default build in CI in its place and keeps every check of
+the long form that can happen before it stops. The long forms and
+``ecc_scrub_pass`` are named by ``CI_LONG`` in the Makefile and run in
+``make release``.
+
+``ecc_scrub_words_early`` breaks words near the start of each unit's walk:
+nodes of levels 1 and 2 (the corrected one in the last tree), slots of
+stages 0 and 1, actions 0x700 and 0x701, overflow entries 5 to 8 and copy A
+of counters 0x600 and 0x601. The scrubber runs until each of them has its
+log entry, within eight cycles for every word walked up to the last broken
+word of each unit plus 20,000 (60,256 cycles on the default build, where the
+last entry came after 29,677), and the log, count, readback and rewrite
+checks of the long form follow. Bases, leaves, roots, visibility words, the
+slot of the last stage, the node of the last level, counter copy B, the end
+of the pass and the second pass are left to ``ecc_scrub_words`` (the tree
+and bucket unit tests scrub every word kind of their units in CI).
+
+``ecc_scrub_part_early`` breaks counter pair 0x100 and stops once copy A of
+it is reported, which must happen within the bound of ``ecc_scrub_part`` cut
+to that copy (53,376 cycles, reported after 30,908). In ``ecc_scrub_part``
+the key gaps fall in slots of copy A, so only the scrubs of copy B need the
+parity hold. The short form moves the gaps by one cycle into slots of copy
+B, so that copy A needs the hold, and at least one key slot must be taken by
+it (258 were). Only the one entry may be logged, copy A must then read back
+clean and copy B must read back with the corrected flag, since the walk has
+not reached it. The scrub of copy B, its bound and the order of the copies
+are left to ``ecc_scrub_part``.
+
+``ecc_scrub_rate_short`` runs the full-rate part on 20,000 keys instead of
+200,000, and sends the host operations after 4,000 cycles of a queue of
+12,000 keys instead of 20,000 cycles of 60,000. Only the length of the two
+runs is left to ``ecc_scrub_rate``.
+
+``ecc_scrub_race_early`` races slot 0 of the four buckets of
+``ecc_scrub_race``, which come early in the walk of bucket unit 0, where
+their visibility words come only after every slot word. Slot 1 of bucket
+``i`` holds rule ``10i + 1`` (action ``0x40 + i``), visible in generation 1
+only, and slot 0 holds rule ``10i + 2`` (action ``0x44 + i``), visible in
+generation 0 only and stored with a single-bit error. Generation 1 reaches
+the buckets through leaves 0 to 3, whose mask selects slot 1 only, and
+generation 0 through leaves 4 to 7, which select slot 0 only. No key of the
+live generation 1 reads slot 0, so the host may rewrite it there, with rule
+``10i + 3`` (action ``0x48 + i``), and the walk passes those words at the
+rate of a memory that keys leave free. ``SCRUB_POS`` shows this walk only in
+its turn, and the walk can pass a few words between two reads, so the test
+keeps the last word seen there. The write goes out 0 to 240 cycles after the
+walk was seen within four to six words of the target, and the test fails if
+the walk is first seen past it. The keys of generation 0 after the
+``COMMIT`` must take the new rule, and a readback must show it with no ECC
+flag. The race on visibility words themselves is left to ``ecc_scrub_race``.
+
+``scrub_action_race_short`` puts the first marker at action 7, so the walk
+reaches it after 8 gaps instead of 64, and runs six steps, two of them with
+a read gap, with the offsets three cycles apart instead of one. Both orders
+must still occur among the four steps without a read gap. The one-cycle
+sweep, which finds the exact offset where the order changes, and the steps
+beyond six are left to ``scrub_action_race``.
 
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
