@@ -884,6 +884,7 @@ module cla_tb
   `include "cla_tests_scrub.sv"
   `include "cla_tests_param.sv"
   `include "cla_tests_full.sv"
+  `include "cla_tests_soak.sv"
 
   // ---------------------------------------------------------------------------
   // Dispatcher
@@ -919,7 +920,8 @@ module cla_tb
     selected = base_name(test_name);
     if (!top_test_known(selected) && !host_test_known(selected) && !ctr_test_known(selected) &&
         !ovf_test_known(selected) && !param_test_known(selected) && !scrub_test_known(selected) &&
-        !ecc_test_known(selected) && !full_test_known(selected)) begin
+        !ecc_test_known(selected) && !full_test_known(selected) &&
+        !soak_test_known(selected)) begin
       $display("TEST %s FAILED unknown test name", test_name);
       $fatal(1, "unknown test");
     end
