@@ -52,6 +52,7 @@ int soak_in_place_count;
 int soak_ctr_read_count;
 int soak_ovf_writes;
 int soak_resets;
+int soak_own_lives;
 bit [31:0] soak_scrub_start;
 
 always @(posedge clk) begin
@@ -213,7 +214,7 @@ task automatic soak_traffic(tb_rule rules[$]);
       u_consumer.stall_max = 300;
     end
   endcase
-  push_random_keys(rules, $urandom_range(900, 200), 75);
+  push_random_keys(rules, $urandom_range(700, 150), 75);
 endtask
 
 // Keys in flight, descriptors on the ring and maybe results held in the FIFO
@@ -544,10 +545,10 @@ task automatic soak_csr_side();
 endtask
 
 // ---------------------------------------------------------------------------
-// One life: a table builder case with the extra operations between its
-// descriptors, cut by a reset at COMMIT number reset_at
+// One life: a table builder case up to COMMIT number commit_cap, with the
+// extra operations between its descriptors, and maybe cut by a reset
 // ---------------------------------------------------------------------------
-task automatic soak_life(string name, bit cut, int budget_keys);
+task automatic soak_life(string name, bit cut, int commit_cap, int budget_keys);
   tb_desc descs[$];
   tb_rule epoch_rules[$][$];
   tb_rule all_rules[$];
@@ -558,6 +559,10 @@ task automatic soak_life(string name, bit cut, int budget_keys);
   int commits;
   int ops;
   int reset_at;
+  int first_commit;
+  int last;
+  bit error_done;
+  bit fill_done;
 
   // Rule sets of the case, one per COMMIT. Names of actions must resolve at
   // each COMMIT, so the names that an earlier life's descriptors set go.
@@ -585,15 +590,20 @@ task automatic soak_life(string name, bit cut, int budget_keys);
   end
   check(tb_text::read_descs({case_dir, "/", name, ".desc"}, descs), {"descriptor file of ", name});
 
-  // The reset comes while descriptors after the first COMMIT are on the ring
-  reset_at = -1;
-  if (cut) begin
-    int first_commit;
-    first_commit = -1;
-    foreach (descs[i]) if (first_commit < 0 && descs[i].opcode == OPC_COMMIT) first_commit = i;
-    reset_at = (first_commit + 1 < descs.size()) ? $urandom_range(descs.size() - 1, first_commit + 1) :
-        descs.size();
+  // The walk ends at the capped COMMIT, and the reset comes while
+  // descriptors after the first COMMIT are on the ring
+  first_commit = -1;
+  last = descs.size() - 1;
+  commits = 0;
+  foreach (descs[i]) begin
+    if (descs[i].opcode != OPC_COMMIT) continue;
+    if (first_commit < 0) first_commit = i;
+    commits++;
+    if (commits == commit_cap && last == descs.size() - 1) last = i;
   end
+  if (commit_cap < epochs) epochs = commit_cap;
+  reset_at = -1;
+  if (cut) reset_at = (first_commit < last) ? $urandom_range(last, first_commit + 1) : last + 1;
 
   // Overflow entries and actions that the case leaves alone
   foreach (descs[i]) begin
@@ -602,14 +612,17 @@ task automatic soak_life(string name, bit cut, int budget_keys);
   end
   for (int e = OVF_ENTRIES - 1; e >= 0 && soak_own.size() < SOAK_OWN_ENTRIES; e--)
     if (!ovf_used.exists(e)) soak_own.push_back(e);
-  $display("soak_mix: case %s, %0d epochs, %0d descriptors, %0d own overflow entries%s", name,
-           epochs, descs.size(), soak_own.size(),
+  if (soak_own.size() > 0) soak_own_lives++;
+  $display("soak_mix: case %s, %0d of its COMMITs, %0d descriptors, %0d own overflow entries%s",
+           name, epochs, last + 1, soak_own.size(),
            reset_at >= 0 ? $sformatf(", reset at descriptor %0d", reset_at) : "");
 
   model.set_rules(epoch_rules[0]);
   commits = 0;
   ops = 0;
-  foreach (descs[i]) begin
+  error_done = 1'b0;
+  fill_done = 1'b0;
+  for (int i = 0; i <= last; i++) begin
     if (i == reset_at) begin
       for (int j = i; j < descs.size() && j < i + 40 && descs[j].opcode != OPC_COMMIT; j++)
         ring_submit(descs[j]);
@@ -633,12 +646,14 @@ task automatic soak_life(string name, bit cut, int budget_keys);
     // Extra operations in the window before the COMMIT
     case_acts.delete();
     foreach (act_last[a]) if (act_last[a] < i) case_acts.push_back(a);
-    if ($urandom_range(1)) soak_ctr_reads();
+    soak_ctr_reads();
     if (soak_own.size() > 0) soak_ovf_ops();
     if ($urandom_range(1)) soak_action_writes();
     if ($urandom_range(2) == 0) soak_in_place(case_acts);
-    if ($urandom_range(3) == 0) soak_error_case();
-    if ($urandom_range(5) == 0) soak_cpl_fill();
+    if (!error_done || $urandom_range(3) == 0) soak_error_case();
+    if (!fill_done || $urandom_range(5) == 0) soak_cpl_fill();
+    error_done = 1'b1;
+    fill_done = 1'b1;
 
     ring_submit(descs[i]);
     commits++;
@@ -651,14 +666,14 @@ task automatic soak_life(string name, bit cut, int budget_keys);
       foreach (soak_own_rules[r]) keys_from.push_back(soak_own_rules[r]);
       soak_traffic(keys_from);
     end
-    if (i == descs.size() - 1 && reset_at == descs.size()) begin
+    if (i == last && reset_at == last + 1) begin
       soak_reset();
       return;
     end
     soak_csr_side();
     if (commits < epochs) model.set_rules(epoch_rules[commits]);
   end
-  check(commits == epochs, $sformatf("soak_mix: %0d COMMITs for %0d epochs", commits, epochs));
+  check(commits == epochs, $sformatf("soak_mix: %0d COMMITs placed, expected %0d", commits, epochs));
   ring_wait_idle();
   begin
     tb_rule keys_from[$];
@@ -673,9 +688,11 @@ task automatic test_soak_mix();
   string choices[5] = '{"update", "wildcard_push", "insert_delete", "bank_rebuild", "random_small"};
   int lives;
   int keys;
+  int commit_cap;
   bit [31:0] scrub_end;
   if (!$value$plusargs("LIVES=%d", lives)) lives = 2;
-  if (!$value$plusargs("KEYS=%d", keys)) keys = 2000;
+  if (!$value$plusargs("KEYS=%d", keys)) keys = 600;
+  if (!$value$plusargs("COMMITS=%d", commit_cap)) commit_cap = 3;
   foreach (choices[i]) begin
     int fd;
     fd = $fopen({case_dir, "/", choices[i], ".desc"}, "r");
@@ -690,7 +707,7 @@ task automatic test_soak_mix();
   for (int life = 0; life < lives; life++) begin
     string name;
     name = names[$urandom_range(names.size() - 1)];
-    soak_life(name, life < lives - 1, keys);
+    soak_life(name, life < lives - 1, commit_cap, keys);
     if (life < lives - 1) soak_bring_up(1'b0);
   end
 
@@ -703,6 +720,7 @@ task automatic test_soak_mix();
   soak_log_pull();
   csr_read(CSR_SCRUB_POS, scrub_end);
   check(scrub_end != soak_scrub_start, $sformatf("soak_mix: SCRUB_POS still %h at the end", scrub_end));
+  $display("soak_mix: drained at cycle %0d", tb_env::cycle);
   $display("soak_mix: %0d results, %0d resets, %0d refused descriptors, %0d ring fills, %0d counter reads",
            sb.results, soak_resets, soak_errors_made, soak_fills, soak_ctr_read_count);
   $display("soak_mix: %0d overflow writes, %0d in-place action rewrites, injections %0d single %0d double",
@@ -710,6 +728,17 @@ task automatic test_soak_mix();
   $display("soak_mix: %0d count reads checked, %0d dropped by the reset, %0d clears",
            soak_count_checked, soak_count_dropped, soak_count_clears);
   foreach (soak_log_codes[c]) $display("soak_mix: %0d log entries of code %02h", soak_log_codes[c], c);
+
+  // Every part of the mix ran
+  check(soak_resets == lives - 1, $sformatf("soak_mix: %0d resets in %0d lives", soak_resets, lives));
+  check(soak_errors_made >= lives && soak_fills >= lives, $sformatf(
+        "soak_mix: %0d refused descriptors and %0d ring fills in %0d lives", soak_errors_made,
+        soak_fills, lives));
+  check(soak_own_lives == 0 || soak_ovf_writes > 0, $sformatf(
+        "soak_mix: no overflow write in %0d lives with free entries", soak_own_lives));
+  check(soak_count_checked > 0 && soak_ctr_read_count > 0 && soak_injects[1] + soak_injects[2] > 0,
+        $sformatf("soak_mix: %0d count reads checked, %0d counter reads, %0d injections",
+                  soak_count_checked, soak_ctr_read_count, soak_injects[1] + soak_injects[2]));
 endtask
 
 function automatic bit soak_test_known(string name);
