@@ -281,6 +281,15 @@ initial host_first_read = -1;
 // ---------------------------------------------------------------------------
 // host_opcodes: every opcode once, each word read back
 // ---------------------------------------------------------------------------
+// A cut on the named field, or on field number spare of the layout when the
+// layout lacks it, with the endpoint cut to that field's width
+function automatic string host_cut(string name, field_t endpoint, int spare);
+  int field;
+  field = field_by_name(name);
+  if (field < 0) field = spare % NUM_FIELDS;
+  return $sformatf("%s:0x%0h", field_name(field), endpoint & width_mask(field_width(field)));
+endfunction
+
 task automatic test_host_opcodes();
   tb_desc content;
   tb_desc base;
@@ -325,13 +334,13 @@ task automatic test_host_opcodes();
 
   // Writes, C = 0 so per-generation words go to generation 1
   content = host_parse($sformatf(
-      "NODE_WR tree=%0d level=3 index=5 cut=DA:0x0a000001,DP:79,proto:6 child=I,L,L,E,E,L,I,L",
-      tree_a));
+      "NODE_WR tree=%0d level=3 index=5 cut=%s,%s,%s child=I,L,L,E,E,L,I,L", tree_a,
+      host_cut("DA", 'h0a000001, 0), host_cut("DP", 79, 1), host_cut("proto", 6, 2)));
   base = host_parse($sformatf("NODE_WR tree=%0d level=3 index=6 nbase=4:0x010 lbase=0x0100 gen=1",
                               tree_a));
   both = host_parse($sformatf(
-      "NODE_WR tree=%0d level=%0d index=%0d cut=SA:0x80000000 child=L,I nbase=9:0x0ab lbase=0x1ffe gen=1",
-      tree_b, last_level, last_index));
+      "NODE_WR tree=%0d level=%0d index=%0d cut=%s child=L,I nbase=9:0x0ab lbase=0x1ffe gen=1",
+      tree_b, last_level, last_index, host_cut("SA", 'h80000000, 0)));
   leaf = host_parse($sformatf("LEAF_WR tree=%0d index=%0d bucket=%0d mask=0x00a5", tree_c,
                               LEAF_COUNT - 1, last_bucket));
   slot = host_parse($sformatf(
