@@ -364,9 +364,11 @@ task automatic soak_ovf_ops();
 endtask
 
 // Own actions that the current generation cannot read, sometimes stored
-// with one or two flipped bits
-task automatic soak_action_writes();
-  for (int k = 0; k < 2; k++) begin
+// with one or two flipped bits, and always so for the first with forced set
+task automatic soak_action_writes(bit forced);
+  int written;
+  written = 0;
+  for (int k = 0; k < 2 + 4 * forced; k++) begin
     tb_desc act;
     int index;
     int inject;
@@ -377,7 +379,8 @@ task automatic soak_action_writes();
     act.index = index;
     act.write_a = 1'b1;
     act.act_rec = {$urandom, $urandom};
-    inject = $urandom_range(3) == 0 ? $urandom_range(2, 1) : 0;
+    inject = (forced && written == 0) || $urandom_range(3) == 0 ? $urandom_range(2, 1) : 0;
+    written++;
     soak_note(inject, soak_word(TBL_ACTION, 0, index));
     if (inject > 0) $display("soak_mix: action %0d written with %0d flipped bits", index, inject);
     soak_submit_injected(act, inject);
@@ -628,6 +631,9 @@ task automatic soak_life(string name, bit cut, int commit_cap, int budget_keys);
         ring_submit(descs[j]);
       ring_doorbell();
       soak_traffic(all_rules);
+      wait_cycles($urandom_range(200, 10));
+      soak_ctr_reads();
+      ring_doorbell();
       soak_reset();
       return;
     end
@@ -648,7 +654,7 @@ task automatic soak_life(string name, bit cut, int commit_cap, int budget_keys);
     foreach (act_last[a]) if (act_last[a] < i) case_acts.push_back(a);
     soak_ctr_reads();
     if (soak_own.size() > 0) soak_ovf_ops();
-    if ($urandom_range(1)) soak_action_writes();
+    soak_action_writes(!error_done);
     if ($urandom_range(2) == 0) soak_in_place(case_acts);
     if (!error_done || $urandom_range(3) == 0) soak_error_case();
     if (!fill_done || $urandom_range(5) == 0) soak_cpl_fill();
@@ -681,6 +687,9 @@ task automatic soak_life(string name, bit cut, int commit_cap, int budget_keys);
     foreach (soak_own_rules[r]) keys_from.push_back(soak_own_rules[r]);
     push_random_keys(keys_from, budget_keys, 75);
   end
+  wait_cycles($urandom_range(400, 100));
+  soak_ctr_reads();
+  ring_doorbell();
 endtask
 
 task automatic test_soak_mix();
