@@ -1,6 +1,8 @@
 // Keeps include/cla_regs.h in step with the RTL package and cla_csr, and
 // checks the error log arbitration and the per-table counts. The test
-// regs_event_counts runs the event counts at a narrow width instead.
+// regs_event_counts runs the event counts at a narrow width instead, and
+// regs_strobes the write strobes and the ring-state rules of CMD_CONS and
+// CPL_PROD.
 `timescale 1ns / 1ps
 
 module cla_regs_tb #(
@@ -77,7 +79,7 @@ module cla_regs_tb #(
   logic irq;
 
   // Engine side
-  logic ring_en, resume, inject_clear;
+  logic ring_en, resume, inject_clear, halted;
   logic [63:0] cmd_base, cpl_base;
   logic [15:0] cmd_size, cmd_prod, cmd_cons, cpl_size, cpl_prod, cpl_cons, upd_share;
   logic [1:0] ecc_inject;
@@ -163,7 +165,7 @@ module cla_regs_tb #(
       .i_cmd_cons_inc   (1'b0),
       .i_cpl_prod_inc   (1'b0),
       .i_halt           (1'b0),
-      .i_halted         (1'b0),
+      .i_halted         (halted),
       .i_halt_code      (8'h0),
       .i_busy           (1'b0),
       .i_saved_cpl      ('0),
@@ -1010,6 +1012,329 @@ module cla_regs_tb #(
     check(resp == 0 && data == 0, "SCRUB_PASS after the clear");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Partial write strobes and the ring-state rules of CMD_CONS and CPL_PROD
+  // ---------------------------------------------------------------------------
+  logic [31:0] rw_model[int unsigned];
+  logic [31:0] rw_mask[int unsigned];
+  int unsigned rw_addrs[$];
+  int unsigned resume_cycles;
+  int unsigned partial_writes;
+  int unsigned ignored_cons;
+  int unsigned ignored_prod;
+  int unsigned taken_cons_halted;
+
+  always @(posedge clk) begin
+    if (rst_n && resume) resume_cycles++;
+  end
+
+  function automatic int unsigned reg_addr(input string name);
+    return int'(header(name));
+  endfunction
+
+  function automatic logic [31:0] byte_lanes(input logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  task automatic add_rw(input int unsigned addr, input logic [31:0] mask,
+                        input logic [31:0] reset_value);
+    rw_model[addr] = reset_value;
+    rw_mask[addr]  = mask;
+    rw_addrs.push_back(addr);
+  endtask
+
+  // Writable bits and reset values of the register table
+  task automatic rw_setup();
+    add_rw(reg_addr("CLA_CTRL"), 32'h0000_0001, 0);
+    add_rw(reg_addr("CLA_INT_ENABLE"), 32'h0000_007F, 0);
+    add_rw(reg_addr("CLA_CMD_BASE_LO"), 32'hFFFF_FF80, 0);
+    add_rw(reg_addr("CLA_CMD_BASE_HI"), 32'hFFFF_FFFF, 0);
+    add_rw(reg_addr("CLA_CMD_SIZE"), 32'h0000_FFFF, 0);
+    add_rw(reg_addr("CLA_CMD_PROD"), 32'h0000_FFFF, 0);
+    add_rw(reg_addr("CLA_CMD_CONS"), 32'h0000_FFFF, 0);
+    add_rw(reg_addr("CLA_CPL_BASE_LO"), 32'hFFFF_FFF0, 0);
+    add_rw(reg_addr("CLA_CPL_BASE_HI"), 32'hFFFF_FFFF, 0);
+    add_rw(reg_addr("CLA_CPL_SIZE"), 32'h0000_FFFF, 0);
+    add_rw(reg_addr("CLA_CPL_PROD"), 32'h0000_FFFF, 0);
+    add_rw(reg_addr("CLA_CPL_CONS"), 32'h0000_FFFF, 0);
+    add_rw(reg_addr("CLA_UPD_SHARE"), 32'h0000_FFFF, 32);
+    add_rw(reg_addr("CLA_DEFAULT_ACTION"), 32'h0000_1FFF, 0);
+    add_rw(reg_addr("CLA_FAIL_ACTION_LO"), 32'hFFFF_FFFF, 0);
+    add_rw(reg_addr("CLA_FAIL_ACTION_HI"), 32'hFFFF_FFFF, 0);
+    add_rw(reg_addr("CLA_FAIL_COUNTER"), 32'h0000_1FFF, 0);
+    add_rw(reg_addr("CLA_ECC_INJECT"), 32'h0000_0003, 0);
+    add_rw(reg_addr("CLA_SCRUB_CTRL"), 32'hFFFF_0001, 0);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      for (int f = 0; f < MAX_FIELDS; f++) begin
+        int unsigned offset;
+        int unsigned width;
+        offset = 0;
+        for (int g = 0; g < f; g++) offset += FIELD_W[g];
+        width = f < NUM_FIELDS ? FIELD_W[f] : 0;
+        if (f >= NUM_FIELDS) offset = 0;
+        add_rw(reg_addr("CLA_PROFILE_0_0") + 32 * p + 4 * f, 32'h00FF_01FF, (width << 16) | offset);
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] rw_value(input string name);
+    return rw_model[reg_addr(name)];
+  endfunction
+
+  // The register outputs against the model
+  task automatic check_rw_ports(input string what);
+    logic [31:0] ctrl_value;
+    logic [31:0] inject_value;
+    logic [31:0] scrub_value;
+    bit ok;
+    ctrl_value = rw_value("CLA_CTRL");
+    inject_value = rw_value("CLA_ECC_INJECT");
+    scrub_value = rw_value("CLA_SCRUB_CTRL");
+    ok = ring_en == ctrl_value[0];
+    ok &= cmd_base == {rw_value("CLA_CMD_BASE_HI"), rw_value("CLA_CMD_BASE_LO")};
+    ok &= cmd_size == 16'(rw_value("CLA_CMD_SIZE"));
+    ok &= cmd_prod == 16'(rw_value("CLA_CMD_PROD"));
+    ok &= cmd_cons == 16'(rw_value("CLA_CMD_CONS"));
+    ok &= cpl_base == {rw_value("CLA_CPL_BASE_HI"), rw_value("CLA_CPL_BASE_LO")};
+    ok &= cpl_size == 16'(rw_value("CLA_CPL_SIZE"));
+    ok &= cpl_prod == 16'(rw_value("CLA_CPL_PROD"));
+    ok &= cpl_cons == 16'(rw_value("CLA_CPL_CONS"));
+    ok &= upd_share == 16'(rw_value("CLA_UPD_SHARE"));
+    ok &= default_action == ACTION_IDX_W'(rw_value("CLA_DEFAULT_ACTION"));
+    ok &= fail_action == {rw_value("CLA_FAIL_ACTION_HI"), rw_value("CLA_FAIL_ACTION_LO")};
+    ok &= fail_counter == ACTION_IDX_W'(rw_value("CLA_FAIL_COUNTER"));
+    ok &= ecc_inject == inject_value[1:0];
+    ok &= scrub_enable == scrub_value[0] && scrub_interval == scrub_value[31:16];
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      for (int f = 0; f < MAX_FIELDS; f++) begin
+        logic [31:0] value;
+        value = rw_model[reg_addr("CLA_PROFILE_0_0")+32*p+4*f];
+        ok &= profile[p][f].offset == value[8:0] && profile[p][f].width == value[23:16];
+      end
+    end
+    check(ok, $sformatf("%s: register outputs differ from the model", what));
+  endtask
+
+  // One write, its readback and the outputs. CMD_CONS takes a write only
+  // while RING_EN is clear or the ring is halted, CPL_PROD only while RING_EN
+  // is clear, and ECC_INJECT stores 3 as 0.
+  task automatic rw_write(input int unsigned addr, input logic [31:0] data,
+                          input logic [3:0] strobe);
+    logic        [31:0] lanes;
+    logic        [31:0] expected;
+    logic        [31:0] got;
+    logic        [ 1:0] resp;
+    bit                 ring_on;
+    bit                 taken;
+    int unsigned        resumes;
+    string              what;
+
+    lanes    = byte_lanes(strobe);
+    expected = rw_value("CLA_CTRL");
+    ring_on  = expected[0];
+    taken    = 1'b1;
+    if (addr == reg_addr("CLA_CMD_CONS")) taken = !ring_on || halted;
+    if (addr == reg_addr("CLA_CPL_PROD")) taken = !ring_on;
+    expected = rw_model[addr];
+    if (taken) expected = (expected & ~lanes) | (data & lanes);
+    if (addr == reg_addr("CLA_ECC_INJECT") && expected[1:0] == 2'd3) expected[1:0] = 2'd0;
+    expected &= rw_mask[addr];
+
+    if (strobe != 4'hF) partial_writes++;
+    if (addr == reg_addr("CLA_CMD_CONS") && !taken && strobe != 0) ignored_cons++;
+    if (addr == reg_addr("CLA_CMD_CONS") && ring_on && halted && strobe != 0) taken_cons_halted++;
+    if (addr == reg_addr("CLA_CPL_PROD") && !taken && strobe != 0) ignored_prod++;
+
+    what = $sformatf(
+        "write of 0x%03h data 0x%08h strobe %04b ring %0b halted %0b",
+        addr,
+        data,
+        strobe,
+        ring_on,
+        halted
+    );
+    resumes = resume_cycles;
+    csr_write(12'(addr), data, strobe, resp);
+    check(resp == 2'b00, $sformatf("%s answered %0d", what, resp));
+    rw_model[addr] = expected;
+    csr_read(12'(addr), got, resp);
+    check(resp == 2'b00 && got == expected, $sformatf(
+          "%s: reads 0x%08h, expected 0x%08h", what, got, expected));
+    check_rw_ports(what);
+
+    // RESUME acts only with the strobe of byte 0
+    if (addr == reg_addr("CLA_CTRL") && data[1]) begin
+      if (!strobe[0]) check(resume_cycles == resumes, $sformatf("%s: RESUME acted", what));
+      else if (halted) check(resume_cycles > resumes, $sformatf("%s: RESUME did not act", what));
+    end
+  endtask
+
+  task automatic set_halted(input bit value);
+    @(negedge clk);
+    halted = value;
+  endtask
+
+  // Write-one-to-clear bits act only with the strobe of their byte
+  task automatic check_strobes_w1c();
+    logic [31:0] log_bits;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    log_bits = 32'(header("CLA_INT_LOG")) | 32'(header("CLA_INT_LOG_OVF"));
+
+    // Seventeen entries fill the log and drop one
+    for (int i = 0; i < 17; i++) begin
+      offer(1, 0, 0, LOG_LOOKUP_ECC, LOG_SCRUB_ECC);
+      log_upd.code = LOG_DESC_RANGE;
+    end
+    settle(2);
+    csr_read(12'(header("CLA_INT_STATUS")), data, resp);
+    check((data & log_bits) == log_bits, $sformatf("INT_STATUS 0x%08h after a full log", data));
+
+    csr_write(12'(header("CLA_INT_STATUS")), log_bits, 4'hE, resp);
+    csr_read(12'(header("CLA_INT_STATUS")), data, resp);
+    check((data & log_bits) == log_bits, $sformatf(
+          "INT_STATUS 0x%08h after a clear with byte 0 off", data));
+    csr_write(12'(header("CLA_INT_STATUS")), 32'(header("CLA_INT_LOG_OVF")), 4'h1, resp);
+    csr_read(12'(header("CLA_INT_STATUS")), data, resp);
+    check((data & log_bits) == 32'(header("CLA_INT_LOG")), $sformatf(
+          "INT_STATUS 0x%08h after a clear of LOG_OVF", data));
+
+    csr_read(12'(header("CLA_ERR_LOG_STATUS")), data, resp);
+    check(data == 32'h8000_0010, $sformatf("ERR_LOG_STATUS 0x%08h with a full log", data));
+    csr_write(12'(header("CLA_ERR_LOG_STATUS")), 32'h8000_0000, 4'h7, resp);
+    csr_read(12'(header("CLA_ERR_LOG_STATUS")), data, resp);
+    check(data == 32'h8000_0010, $sformatf(
+          "ERR_LOG_STATUS 0x%08h after a clear with byte 3 off", data));
+    csr_write(12'(header("CLA_ERR_LOG_STATUS")), 32'h8000_0000, 4'h8, resp);
+    csr_read(12'(header("CLA_ERR_LOG_STATUS")), data, resp);
+    check(data == 32'h0000_0010, $sformatf("ERR_LOG_STATUS 0x%08h after the clear", data));
+  endtask
+
+  // Gaps of the map, the word past the last profile, and unaligned offsets
+  // of CTRL, CMD_CONS and a profile
+  logic [11:0] unmapped_writes[] = '{
+      12'h098,
+      12'h0BC,
+      12'h0FC,
+      12'h148,
+      12'h3FC,
+      12'h500,
+      12'h011,
+      12'h032,
+      12'h403
+  };
+
+  task automatic check_strobes(input int unsigned rounds);
+    int unsigned ctrl;
+    int unsigned scrub;
+    int unsigned inject;
+    int unsigned cons;
+    int unsigned prod;
+    int unsigned field;
+
+    rw_setup();
+    ctrl   = reg_addr("CLA_CTRL");
+    scrub  = reg_addr("CLA_SCRUB_CTRL");
+    inject = reg_addr("CLA_ECC_INJECT");
+    cons   = reg_addr("CLA_CMD_CONS");
+    prod   = reg_addr("CLA_CPL_PROD");
+    check_rw_ports("after reset");
+
+    // CTRL with byte 0 off keeps RING_EN and does not resume
+    rw_write(ctrl, 32'h0000_0001, 4'hF);
+    rw_write(ctrl, 32'h0000_0000, 4'hE);
+    rw_write(ctrl, 32'h0000_0000, 4'hF);
+    set_halted(1'b1);
+    rw_write(ctrl, 32'h0000_0003, 4'hE);
+    rw_write(ctrl, 32'h0000_0002, 4'h1);
+    set_halted(1'b0);
+
+    // SCRUB_CTRL with byte 0, then byte 3 off
+    rw_write(scrub, 32'hFFFF_0001, 4'hE);
+    rw_write(scrub, 32'h1234_0001, 4'h7);
+    rw_write(scrub, 32'h0000_0000, 4'h8);
+
+    // ECC_INJECT with byte 0 off, and 3 stored as 0
+    rw_write(inject, 32'h0000_0002, 4'hE);
+    rw_write(inject, 32'h0000_0001, 4'hF);
+    rw_write(inject, 32'h0000_0002, 4'h0);
+    rw_write(inject, 32'h0000_0003, 4'h1);
+
+    // Profiles with one byte off at a time
+    for (int b = 0; b < 3; b++) begin
+      field = reg_addr("CLA_PROFILE_0_0") + 32 * (b + 2) + 4 * b;
+      rw_write(field, 32'h00A5_015A, 4'hF & ~(4'h1 << b));
+      rw_write(field, 32'h005A_00A5, 4'h1 << b);
+    end
+
+    // CMD_CONS while the ring runs, then halted, then with RING_EN clear
+    rw_write(ctrl, 32'h0000_0001, 4'hF);
+    rw_write(cons, 32'h0000_0021, 4'hF);
+    rw_write(cons, 32'h0000_0100, 4'h2);
+    set_halted(1'b1);
+    rw_write(cons, 32'h0000_0022, 4'hF);
+    set_halted(1'b0);
+    rw_write(cons, 32'h0000_0023, 4'hF);
+
+    // CPL_PROD while RING_EN is set, halted or not, then with it clear
+    rw_write(prod, 32'h0000_0031, 4'hF);
+    set_halted(1'b1);
+    rw_write(prod, 32'h0000_0032, 4'hF);
+    set_halted(1'b0);
+    rw_write(ctrl, 32'h0000_0000, 4'hF);
+    rw_write(cons, 32'h0000_0024, 4'hF);
+    rw_write(prod, 32'h0000_0033, 4'hF);
+
+    // Random registers, data and strobes
+    for (int r = 0; r < rounds; r++) begin
+      int unsigned addr;
+      if ($urandom_range(0, 7) == 0) set_halted(!halted);
+      case ($urandom_range(
+          0, 5
+      ))
+        0: addr = ctrl;
+        1: addr = cons;
+        2: addr = prod;
+        default: addr = rw_addrs[$urandom_range(0, rw_addrs.size()-1)];
+      endcase
+      rw_write(addr, $urandom, 4'($urandom));
+    end
+    set_halted(1'b0);
+
+    // Unmapped and unaligned writes answer SLVERR and change nothing
+    foreach (unmapped_writes[i]) begin
+      logic [1:0] resp;
+      csr_write(unmapped_writes[i], $urandom, 4'hF, resp);
+      check(resp == 2'b10, $sformatf(
+            "write of 0x%03h answered %0d, expected SLVERR", unmapped_writes[i], resp));
+    end
+    foreach (rw_addrs[i]) begin
+      logic [31:0] got;
+      logic [ 1:0] resp;
+      csr_read(12'(rw_addrs[i]), got, resp);
+      check(resp == 2'b00 && got == rw_model[rw_addrs[i]], $sformatf(
+            "0x%03h reads 0x%08h after the unmapped writes, expected 0x%08h",
+            rw_addrs[i],
+            got,
+            rw_model[rw_addrs[i]]
+            ));
+    end
+    check_rw_ports("after the unmapped writes");
+
+    check_strobes_w1c();
+
+    check(
+        partial_writes > rounds / 2 && ignored_cons > 3 && ignored_prod > 3 &&
+          taken_cons_halted > 3,
+        $sformatf(
+        "random writes missed a case: %0d partial, %0d and %0d ignored, %0d taken halted",
+        partial_writes,
+        ignored_cons,
+        ignored_prod,
+        taken_cons_halted
+        ));
+  endtask
+
   function automatic string test_name();
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "regs_header";
@@ -1029,6 +1354,7 @@ module cla_regs_tb #(
     wstrb = '0;
     rst_n = 1'b0;
     scrub_pass = 1'b0;
+    halted = 1'b0;
     scrub_position = '0;
     stat_corr = 1'b0;
     stat_uncorr = 1'b0;
@@ -1054,6 +1380,8 @@ module cla_regs_tb #(
       wait (events_done);
       checks += events_checks;
       errors += events_errors;
+    end else if (test_name() == "regs_strobes") begin
+      check_strobes(800);
     end else begin
       check_package();
       check_registers();
