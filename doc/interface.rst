@@ -116,9 +116,15 @@ CSR port
 ``i_csr_arvalid``, ``o_csr_arready``, ``i_csr_araddr`` (12),
 ``o_csr_rvalid``, ``i_csr_rready``, ``o_csr_rdata`` (32), ``o_csr_rresp``
 (2). Addresses are byte addresses of 32-bit registers. Write strobes are
-honoured per byte. An access to an unmapped or not word-aligned address
-answers SLVERR and changes nothing. A write to a read-only register is ignored and answers
-OKAY.
+honoured per byte: a byte whose strobe is low keeps its bits, and a bit that
+acts when written with 1 (``CTRL.RESUME``, the bits of ``INT_STATUS`` and
+``ERR_LOG_STATUS.OVERFLOW``) acts only when the strobe of its byte is high.
+For example, a write of 0x00000003 to ``CTRL`` with strobes 0b1110 neither
+changes ``RING_EN`` nor resumes the ring. An access to an unmapped or not
+word-aligned address answers SLVERR and changes nothing. A write to a
+read-only register is ignored and answers OKAY, and so is a write to
+``CMD_CONS`` or ``CPL_PROD`` at a time when the register is not writable
+(see `Registers`_).
 
 Lookups
 -------
