@@ -114,6 +114,19 @@ def design_files(prefix, patterns):
             if not any(fnmatch.fnmatchcase(name, pattern) for pattern, _ in patterns)]
 
 
+# Files that belong to a unit other than the one their name gives
+UNIT_OF_FILE = {"cla_rule_match": "cla_bkt"}
+
+
+def unit_of(name):
+    """The unit of a design file: common/ for the shared pieces, else cla_<unit>."""
+    path = Path(name)
+    if path.parent.name == "common":
+        return "common"
+    stem = path.stem
+    return UNIT_OF_FILE.get(stem, "_".join(stem.split("_")[:2]))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("runs", nargs="+", help="folders of test runs, each holding logs/*.dat")
@@ -195,12 +208,25 @@ def main():
                       f"{branch[0]:5}/{branch[1]:<5} {percent(branch)}")
     (out / "coverage_by_file.txt").write_text("\n".join(report) + "\n", encoding="utf-8")
 
+    per_unit = {}
+    for name, entry in per_file.items():
+        unit = per_unit.setdefault(unit_of(name), {"lines": [0, 0], "branches": [0, 0]})
+        for kind in ("lines", "branches"):
+            unit[kind][0] += entry[kind][0]
+            unit[kind][1] += entry[kind][1]
+    unit_report = [f"{'Unit':34} {'Lines':>17} {'Branches':>17}"]
+    for unit in sorted(per_unit):
+        line, branch = per_unit[unit]["lines"], per_unit[unit]["branches"]
+        unit_report.append(f"{unit:34} {line[0]:5}/{line[1]:<5} {percent(line)} "
+                           f"{branch[0]:5}/{branch[1]:<5} {percent(branch)}")
+    (out / "coverage_by_unit.txt").write_text("\n".join(unit_report) + "\n", encoding="utf-8")
+
     print(f"Coverage of {args.prefix} from {len(data)} runs, merged into {merged}")
     for pattern, reason in patterns:
         print(f"  excluded {pattern}: {reason}")
     for file, function, _, reason in functions:
         print(f"  excluded {file}:{function}: {reason}")
-    for line in report:
+    for line in report + [""] + unit_report:
         print(f"  {line}")
     status = 0 if not errors else 1
     for name in design_files(args.prefix, patterns):
