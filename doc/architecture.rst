@@ -125,12 +125,14 @@ visibility bit per generation. It takes the stamped key straight from
 ``cla_gen`` and compares every entry in one registered cycle, then folds
 the entries pairwise, one level of a 33-bit compare and a 2:1 select per
 cycle, and a delay line brings its best to ``cla_res`` in the same cycle as
-the trees' bests. Each entry keeps its syndrome in a register that a write
-loads from the write bus and that otherwise follows the stored word, so the
-compare cycle only decodes it and a single-bit error is corrected before the
-compare. A flop upset is seen from the next cycle on, and a key that meets
-the entry in the cycle of the upset fails closed. The memory clear writes one
-entry per cycle, so no storage flop needs a reset.
+the trees' bests. Each entry keeps a corrected copy of its slot word, with
+the ECC flags and the reported syndrome, that a write loads from the
+corrected write bus and that otherwise follows the correction of the stored
+word. The compare cycle starts from that copy, so a single-bit error is
+corrected one cycle ahead of the compare. A flop upset is seen from the next
+cycle on, and a key that meets the entry in the cycle of the upset still
+compares the word from before it. The memory clear writes one entry per
+cycle, so no storage flop needs a reset.
 
 Resolve and result
 ~~~~~~~~~~~~~~~~~~

@@ -285,10 +285,12 @@ which the entry is visible into an error result with code ``LOOKUP_ECC``
 (an uncorrectable visibility bit counts as set). Entries that are not
 visible in the key's generation do not affect it. A corrected word of an
 entry visible in the key's generation counts the lookup as corrected, whether
-the slot's ``valid`` bit is set or not. Each entry keeps its syndrome in a
-register that follows the stored word one cycle behind, so a flop upset is
-corrected from the next cycle on; a key that meets the entry in the very
-cycle of the upset gets the fail-closed result.
+the slot's ``valid`` bit is set or not. Each entry compares from a corrected
+copy of its slot word that follows the stored word one cycle behind. A flop
+upset of a stored slot word is therefore corrected from the next cycle on,
+and a key that meets the entry in the very cycle of the upset gets the result
+of the word as it was before the upset. Visibility words are corrected in the
+cycle that compares, so an upset of one is corrected at once.
 
 Malformed tables
 ~~~~~~~~~~~~~~~~
