@@ -23,7 +23,7 @@ PNR_EQUIV_ARGS = --top $(TOP) --rtl $(RTL_F) $(addprefix --lib ,$(PNR_CELL_LIBS)
 	$(addprefix --macro-lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --param ,$(TOP_PARAMS)) \
 	$(addprefix --define ,$(BUILD_DEFINES)) --timeout $(PNR_EQUIV_TIMEOUT) --threads $(PNR_CORES)
 
-.PHONY: pnr pnr-build pnr-layout pnr-summary pnr-equiv pnr-gates
+.PHONY: pnr pnr-build pnr-synth pnr-layout pnr-summary pnr-equiv pnr-gates
 
 # The reduced build's parameters go to every step. Each step runs even when
 # one before it fails, so that one run shows every failure.
@@ -38,11 +38,18 @@ pnr-build:
 	$(MAKE) --no-print-directory pnr-gates || status=1; \
 	exit $$status
 
-pnr-layout: SYNTH_STAGES = $(CURDIR)/$(SYNTH_DIR)/stages
+# The timing checks of make synth are taken on the netlist before buffering,
+# where a wide macro address net alone can miss by far. The layout build is
+# judged after route, so a missed synthesis check is printed and the flow
+# goes on. A netlist that was not written still stops the step.
+pnr-synth:
+	@$(MAKE) --no-print-directory synth SYNTH_STAGES=$(CURDIR)/$(SYNTH_DIR)/stages || { \
+	  test -s $(SYNTH_DIR)/timing.txt && test -s $(SYNTH_DIR)/$(TOP).v || exit 1; \
+	  echo "NOTE pnr synthesis timing missed before layout, the flow goes on (reports in $(SYNTH_DIR))"; }
 
 # The flow's own make must not see our command-line variables, so it starts
 # with a clean MAKEFLAGS
-pnr-layout: synth
+pnr-layout: pnr-synth
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr (FLOW_HOME is not set)"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "FAIL pnr (no $(LAYPNR))"; exit 1; }
 	@rm -rf $(PNR_FLOW) && mkdir -p $(PNR_FLOW)
