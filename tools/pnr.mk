@@ -69,8 +69,12 @@ pnr-summary:
 	@$(HOST_PYTHON) syn/layout/summary.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
 	  --results $(PNR_RESULTS) --build $(BUILD_NAME) --out $(PNR_DIR)/summary.txt
 
-# eqcheck: the synthesized netlist with the stages of its run, then the
-# routed one
+# eqcheck: the synthesized netlist against the RTL, with the stages of its
+# run. The router keeps every register and its name, so the routed netlist is
+# then proved against the synthesized one register by register, and a copy of
+# it with one cell changed must show a difference.
+PNR_ROUTED_GOLDEN = --golden $(SYNTH_DIR)/$(TOP).v
+
 pnr-equiv:
 	@status=0; \
 	$(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name synthesized \
@@ -78,7 +82,11 @@ pnr-equiv:
 	  --work $(PNR_DIR)/equiv/synthesized || status=1; \
 	if [ "$(PNR_EQUIV_ROUTED)" != 0 ]; then \
 	  $(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name routed \
-	    --netlist $(PNR_RESULTS)/6_final.v --work $(PNR_DIR)/equiv/routed || status=1; \
+	    --netlist $(PNR_RESULTS)/6_final.v $(PNR_ROUTED_GOLDEN) \
+	    --work $(PNR_DIR)/equiv/routed || status=1; \
+	  $(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name routed-fault --plant \
+	    --netlist $(PNR_RESULTS)/6_final.v $(PNR_ROUTED_GOLDEN) \
+	    --work $(PNR_DIR)/equiv/routed-fault || status=1; \
 	fi; \
 	exit $$status
 
