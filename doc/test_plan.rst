@@ -438,8 +438,8 @@ NODE_STAGES=4 BUCKET_STAGES=2``) that is 4,116,496 cycles, and the pass took
 cannot be shorter than about two million cycles on any build, because the
 8,192 counter pairs are fixed, so the test keeps a cycle limit of eight
 million (``+MAX_CYCLES``). The default build took 1,966,077 cycles for the
-same pass. Without keys, ``ecc_scrub_words`` took 296,956 cycles for the
-168,616 words of the default build.
+same pass. Without keys, ``ecc_scrub_words`` took 250,111 cycles for the
+168,616 words of the default build (``make test TESTS=ecc_scrub_words``).
 
 ``ecc_scrub_part`` runs the start of the same pass and stops the scrubber
 once both copies of counter 0x600 are reported. The counter walk takes copy
@@ -761,6 +761,29 @@ a read gap, with the offsets three cycles apart instead of one. Both orders
 must still occur among the four steps without a read gap. The one-cycle
 sweep, which finds the exact offset where the order changes, and the steps
 beyond six are left to ``scrub_action_race``.
+
+Each form ran once through ``make test TESTS=<test> JOBS=1`` on the default
+build, and every one passed:
+
+===========================  =======  ============================  =======
+Long form                    Time     Short form                    Time
+===========================  =======  ============================  =======
+``ecc_scrub_part``           1,311 s  ``ecc_scrub_part_early``      357 s
+``ecc_scrub_words``          755 s    ``ecc_scrub_words_early``     124 s
+``ecc_scrub_rate``           657 s    ``ecc_scrub_rate_short``      314 s
+``ecc_scrub_race``           922 s    ``ecc_scrub_race_early``      77 s
+``scrub_action_race``        235 s    ``scrub_action_race_short``   152 s
+===========================  =======  ============================  =======
+
+The times are wall times on a machine loaded by other jobs (load average 14
+to 29 on eight cores), and each includes the compile of the testbench and
+the memory clear after reset. ``four_rule``, which does little else, took
+119 s in the same session, and a second run of ``ecc_scrub_rate_short``
+took 296 s. The simulated work gives a steadier comparison: the short forms
+delivered 31,656, 1, 32,000, 9,818 and 11,467 results where the long forms
+delivered 1,157,215, 1, 260,000, 292,394 and 53,707, and
+``ecc_scrub_words_early`` scrubbed for 29,677 cycles where
+``ecc_scrub_words`` took two passes of 250,111 and 252,162 cycles.
 
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
