@@ -785,6 +785,18 @@ delivered 1,157,215, 1, 260,000, 292,394 and 53,707, and
 ``ecc_scrub_words_early`` scrubbed for 29,677 cycles where
 ``ecc_scrub_words`` took two passes of 250,111 and 252,162 cycles.
 
+The short forms were also run once on the coverage build (``make test`` with
+the Makefile's ``COVERAGE_BUILD`` on the command line), since ``make
+coverage`` runs every top-level test. ``ecc_scrub_words_early`` and
+``ecc_scrub_part_early`` passed there, and ``ecc_scrub_race_early`` failed.
+That build has 64 buckets, so its targets are 21 buckets apart, and while
+generation 1 is live the walk moves about one word in five cycles. It had
+passed buckets 21 and 42 (it was seen at 26 and 63) by the time the test
+began to wait for them, so the test stopped with two errors. This is a fault
+of the test's timing on small tables, not of the design, and the test has
+not been changed for it. The other short forms were not run on builds other
+than the default.
+
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
