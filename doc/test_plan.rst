@@ -789,10 +789,10 @@ The short forms were also run once on the coverage build (``make test`` with
 the Makefile's ``COVERAGE_BUILD`` on the command line), since ``make
 coverage`` runs every top-level test. ``ecc_scrub_words_early`` and
 ``ecc_scrub_part_early`` passed there, and ``ecc_scrub_race_early`` failed.
-That build has 64 buckets, so its targets are 21 buckets apart, and while
-generation 1 is live the walk moves about one word in five cycles. It had
-passed buckets 21 and 42 (it was seen at 26 and 63) by the time the test
-began to wait for them, so the test stopped with two errors. This is a fault
+That build has 64 buckets, so its targets are 21 buckets apart, and the
+walk, which no key slows while generation 1 is live, had passed buckets 21
+and 42 (it was seen at 26 and 63) by the time the test began to wait for
+them, so the test ended with two errors. This is a fault
 of the test's timing on small tables, not of the design, and the test has
 not been changed for it. The other short forms were not run on builds other
 than the default.
