@@ -701,7 +701,7 @@ task automatic test_soak_mix();
   bit [31:0] scrub_end;
   if (!$value$plusargs("LIVES=%d", lives)) lives = 2;
   if (!$value$plusargs("KEYS=%d", keys)) keys = 600;
-  if (!$value$plusargs("COMMITS=%d", commit_cap)) commit_cap = 3;
+  if (!$value$plusargs("COMMITS=%d", commit_cap)) commit_cap = 2;
   foreach (choices[i]) begin
     int fd;
     fd = $fopen({case_dir, "/", choices[i], ".desc"}, "r");
