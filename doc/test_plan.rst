@@ -91,6 +91,12 @@ Shared pieces                          ``common_ecc``, ``common_ram``,          
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
 Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
                                                                                        fit targets
+Everything at once                     ``soak_mix``, ``soak_mix_seed2``,               A reset among ring descriptors,
+                                       ``soak_mix_long`` (``make release``)            refused descriptors, a full
+                                                                                       completion ring, in-place action
+                                                                                       rewrites, broken words under the
+                                                                                       scrubber, count clears, see `Soak
+                                                                                       test`_
 =====================================  ==============================================  ======================================
 
 Counter and overflow tests
@@ -266,6 +272,84 @@ two values, nine draws in ten, under random traffic. It fails unless a
 lookup met a tie, one was decided by the rule id at equal priority, and
 compares were decided in the upper byte of both halves of
 ``{prio, rule_id}``.
+
+Soak test
+---------
+
+``soak_mix`` (``dv/tb/cla_tests_soak.sv``) runs the features of the block
+together, to find the faults that only show when two of them meet. Its
+table comes from one of the table builder's cases (``update``,
+``wildcard_push``, ``insert_delete``, ``bank_rebuild`` or ``random_small``,
+picked by the seed), which writes trees, buckets and, in ``bank_rebuild``,
+the overflow bank into the generation that is not current. The test walks
+the case up to its second ``COMMIT`` and adds its own operations between the
+case's descriptors:
+
+* ``CTR_RD`` of up to three counters that keys have reached, each with a
+  random ``clear``, before every ``COMMIT``, at the reset and after the last
+  ``COMMIT``;
+* writes of up to eight overflow entries that the case leaves free, with
+  random rules on 16 action records of the test's own. A slot is rewritten
+  only while the current generation cannot see the entry, and visibility
+  goes to the next generation;
+* writes of those action records where the current generation cannot read
+  them, a quarter of them (and the first of each life) stored with one or
+  two flipped bits by ``ECC_INJECT``;
+* a rewrite of one action record under the keys that read it, which the
+  scoreboard accepts with either record until the write's completion (each
+  index at most once per reset);
+* one refused descriptor in the first ``COMMIT`` window of each life and in
+  a quarter of the others: an unknown opcode, an action index past the
+  table, a ``ROOT_WR`` tagged with the current generation or an ``OVF_WR``
+  past the bank. The ring must halt with the code in ``STATUS.HALT_CODE``,
+  ``INT_STATUS.HALT`` and ``o_irq``, log one entry with the code and the
+  descriptor index, and go on after ``CTRL.RESUME`` past it;
+* a full completion ring in the first window of each life and in a sixth
+  of the others: the host stops reading completions and places
+  ``CPL_SIZE + 4`` ``NOP``\ s, and the engine must stop with ``CPL_PROD``
+  one behind ``CPL_CONS``, busy and not halted, and then deliver every
+  completion in order;
+* single-bit injections into one in 200 of the case's own writes, at most
+  four in a life.
+
+After each ``COMMIT`` the test sends 150 to 700 keys, biased to the rules of
+the case and its own entries, with the parser at a random rate, in bursts,
+in 119 of 120 cycles or on every cycle, and the consumer always ready, ready
+at random or stalling for up to 300 cycles. It then clears one of
+``LOOKUP_CNT``, ``HIT_CNT`` and ``MISS_CNT`` through a random half, reads
+some of them, sometimes clears ``ECC_CORR_CNT`` and ``ECC_UNCORR_CNT``, and
+empties the error log. Each count read is checked against the rule of
+"Event counts" in :doc:`interface` once every result it counts has left the
+block. The scrubber runs from the start with an interval of 1 to 16 cycles.
+
+Every error-log entry must be a descriptor entry of the refused descriptor
+or name a word that the test broke, by table, tree and index: a corrected
+entry (``LOOKUP_CORR``, ``READ_CORR``, ``SCRUB_CORR``) a word stored with
+one flipped bit, an uncorrectable one a word stored with two. Results,
+completions and the final counter sums are checked as in every other lookup
+test.
+
+The first life ends in a reset at a random descriptor after its first
+``COMMIT``, with up to 40 descriptors on the ring, keys queued and, in half
+the runs, results held in the FIFO. The second life starts from the memory
+clear with another case. The test fails unless each life refused a
+descriptor and filled the completion ring, at least one count read and one
+counter read were checked, and some word was broken. ``+LIVES``,
+``+COMMITS`` and ``+KEYS`` (the keys after the last ``COMMIT``) change its
+length. ``soak_mix_long`` runs eight lives with every ``COMMIT`` of each
+case and 3,000 closing keys, for ``make release``.
+
+The test leaves out what the reference model cannot predict here.
+Double-bit errors go only into action records and overflow entries, whose
+outcome the model knows per generation, and never into an entry that the
+current generation sees. Counter words are not broken, because the
+scrubber may correct a copy before a ``CTR_RD`` reads it, which changes the
+read's ECC flags. The ECC counts are cleared but not compared, and the log
+check cannot tell whether a corrected entry that should have come was
+dropped. ``DEFAULT_ACTION``, ``FAIL_ACTION`` and the key profiles stay
+fixed, and no ``TBL_RD`` is placed. On a build with no bank the broken
+action records are read only by the scrubber, because only overflow rules
+use them.
 
 Coverage
 --------

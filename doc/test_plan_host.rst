@@ -50,7 +50,12 @@ Test                            What it checks
                                 bits, both copies of two unused counters read back zero,
                                 and a ``CTR_RD`` of an unused counter returns a zero sum,
                                 all without a halt or a log entry. With no bank the
-                                ``OVF_WR`` is left out.
+                                ``OVF_WR`` is left out. The node writes cut on DA, DP and
+                                proto, and on SA for the one-cut node; on a layout without
+                                proto or SA the cut takes a field the layout has (DA on
+                                ``min``), with the endpoint cut to its width. Slot fields
+                                of another layout are dropped by the text reader, so on
+                                ``min`` the slot matches on DA and DP only.
 ``host_errors``                 Refused descriptors (43 in the default build) on the
                                 twelve-rule table held in both generations: unknown
                                 opcodes, every ``RANGE`` case (tree, level, the index at
