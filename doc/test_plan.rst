@@ -91,6 +91,12 @@ Shared pieces                          ``common_ecc``, ``common_ram``,          
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
 Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
                                                                                        fit targets
+Everything at once                     ``soak_mix``, ``soak_mix_seed2``,               A reset among ring descriptors,
+                                       ``soak_mix_long`` (``make release``)            refused descriptors, a full
+                                                                                       completion ring, in-place action
+                                                                                       rewrites, broken words under the
+                                                                                       scrubber, count clears, see `Soak
+                                                                                       test`_
 =====================================  ==============================================  ======================================
 
 Counter and overflow tests
@@ -267,6 +273,84 @@ lookup met a tie, one was decided by the rule id at equal priority, and
 compares were decided in the upper byte of both halves of
 ``{prio, rule_id}``.
 
+Soak test
+---------
+
+``soak_mix`` (``dv/tb/cla_tests_soak.sv``) runs the features of the block
+together, to find the faults that only show when two of them meet. Its
+table comes from one of the table builder's cases (``update``,
+``wildcard_push``, ``insert_delete``, ``bank_rebuild`` or ``random_small``,
+picked by the seed), which writes trees, buckets and, in ``bank_rebuild``,
+the overflow bank into the generation that is not current. The test walks
+the case up to its second ``COMMIT`` and adds its own operations between the
+case's descriptors:
+
+* ``CTR_RD`` of up to three counters that keys have reached, each with a
+  random ``clear``, before every ``COMMIT``, at the reset and after the last
+  ``COMMIT``;
+* writes of up to eight overflow entries that the case leaves free, with
+  random rules on 16 action records of the test's own. A slot is rewritten
+  only while the current generation cannot see the entry, and visibility
+  goes to the next generation;
+* writes of those action records where the current generation cannot read
+  them, a quarter of them (and the first of each life) stored with one or
+  two flipped bits by ``ECC_INJECT``;
+* a rewrite of one action record under the keys that read it, which the
+  scoreboard accepts with either record until the write's completion (each
+  index at most once per reset);
+* one refused descriptor in the first ``COMMIT`` window of each life and in
+  a quarter of the others: an unknown opcode, an action index past the
+  table, a ``ROOT_WR`` tagged with the current generation or an ``OVF_WR``
+  past the bank. The ring must halt with the code in ``STATUS.HALT_CODE``,
+  ``INT_STATUS.HALT`` and ``o_irq``, log one entry with the code and the
+  descriptor index, and go on after ``CTRL.RESUME`` past it;
+* a full completion ring in the first window of each life and in a sixth
+  of the others: the host stops reading completions and places
+  ``CPL_SIZE + 4`` ``NOP``\ s, and the engine must stop with ``CPL_PROD``
+  one behind ``CPL_CONS``, busy and not halted, and then deliver every
+  completion in order;
+* single-bit injections into one in 200 of the case's own writes, at most
+  four in a life.
+
+After each ``COMMIT`` the test sends 150 to 700 keys, biased to the rules of
+the case and its own entries, with the parser at a random rate, in bursts,
+in 119 of 120 cycles or on every cycle, and the consumer always ready, ready
+at random or stalling for up to 300 cycles. It then clears one of
+``LOOKUP_CNT``, ``HIT_CNT`` and ``MISS_CNT`` through a random half, reads
+some of them, sometimes clears ``ECC_CORR_CNT`` and ``ECC_UNCORR_CNT``, and
+empties the error log. Each count read is checked against the rule of
+"Event counts" in :doc:`interface` once every result it counts has left the
+block. The scrubber runs from the start with an interval of 1 to 16 cycles.
+
+Every error-log entry must be a descriptor entry of the refused descriptor
+or name a word that the test broke, by table, tree and index: a corrected
+entry (``LOOKUP_CORR``, ``READ_CORR``, ``SCRUB_CORR``) a word stored with
+one flipped bit, an uncorrectable one a word stored with two. Results,
+completions and the final counter sums are checked as in every other lookup
+test.
+
+The first life ends in a reset at a random descriptor after its first
+``COMMIT``, with up to 40 descriptors on the ring, keys queued and, in half
+the runs, results held in the FIFO. The second life starts from the memory
+clear with another case. The test fails unless each life refused a
+descriptor and filled the completion ring, at least one count read and one
+counter read were checked, and some word was broken. ``+LIVES``,
+``+COMMITS`` and ``+KEYS`` (the keys after the last ``COMMIT``) change its
+length. ``soak_mix_long`` runs eight lives with every ``COMMIT`` of each
+case and 3,000 closing keys, for ``make release``.
+
+The test leaves out what the reference model cannot predict here.
+Double-bit errors go only into action records and overflow entries, whose
+outcome the model knows per generation, and never into an entry that the
+current generation sees. Counter words are not broken, because the
+scrubber may correct a copy before a ``CTR_RD`` reads it, which changes the
+read's ECC flags. The ECC counts are cleared but not compared, and the log
+check cannot tell whether a corrected entry that should have come was
+dropped. ``DEFAULT_ACTION``, ``FAIL_ACTION`` and the key profiles stay
+fixed, and no ``TBL_RD`` is placed. On a build with no bank the broken
+action records are read only by the scrubber, because only overflow rules
+use them.
+
 Coverage
 --------
 
@@ -438,8 +522,8 @@ NODE_STAGES=4 BUCKET_STAGES=2``) that is 4,116,496 cycles, and the pass took
 cannot be shorter than about two million cycles on any build, because the
 8,192 counter pairs are fixed, so the test keeps a cycle limit of eight
 million (``+MAX_CYCLES``). The default build took 1,966,077 cycles for the
-same pass. Without keys, ``ecc_scrub_words`` took 296,956 cycles for the
-168,616 words of the default build.
+same pass. Without keys, ``ecc_scrub_words`` took 250,111 cycles for the
+168,616 words of the default build (``make test TESTS=ecc_scrub_words``).
 
 ``ecc_scrub_part`` runs the start of the same pass and stops the scrubber
 once both copies of counter 0x600 are reported. The counter walk takes copy
@@ -761,6 +845,41 @@ a read gap, with the offsets three cycles apart instead of one. Both orders
 must still occur among the four steps without a read gap. The one-cycle
 sweep, which finds the exact offset where the order changes, and the steps
 beyond six are left to ``scrub_action_race``.
+
+Each form ran once through ``make test TESTS=<test> JOBS=1`` on the default
+build, and every one passed:
+
+===========================  =======  ============================  =======
+Long form                    Time     Short form                    Time
+===========================  =======  ============================  =======
+``ecc_scrub_part``           1,311 s  ``ecc_scrub_part_early``      357 s
+``ecc_scrub_words``          755 s    ``ecc_scrub_words_early``     124 s
+``ecc_scrub_rate``           657 s    ``ecc_scrub_rate_short``      314 s
+``ecc_scrub_race``           922 s    ``ecc_scrub_race_early``      77 s
+``scrub_action_race``        235 s    ``scrub_action_race_short``   152 s
+===========================  =======  ============================  =======
+
+The times are wall times on a machine loaded by other jobs (load average 14
+to 29 on eight cores), and each includes the compile of the testbench and
+the memory clear after reset. ``four_rule``, which does little else, took
+119 s in the same session, and a second run of ``ecc_scrub_rate_short``
+took 296 s. The simulated work gives a steadier comparison: the short forms
+delivered 31,656, 1, 32,000, 9,818 and 11,467 results where the long forms
+delivered 1,157,215, 1, 260,000, 292,394 and 53,707, and
+``ecc_scrub_words_early`` scrubbed for 29,677 cycles where
+``ecc_scrub_words`` took two passes of 250,111 and 252,162 cycles.
+
+The short forms were also run once on the coverage build (``make test`` with
+the Makefile's ``COVERAGE_BUILD`` on the command line), since ``make
+coverage`` runs every top-level test. ``ecc_scrub_words_early`` and
+``ecc_scrub_part_early`` passed there, and ``ecc_scrub_race_early`` failed.
+That build has 64 buckets, so its targets are 21 buckets apart, and the
+walk, which no key slows while generation 1 is live, had passed buckets 21
+and 42 (it was seen at 26 and 63) by the time the test began to wait for
+them, so the test ended with two errors. This is a fault
+of the test's timing on small tables, not of the design, and the test has
+not been changed for it. The other short forms were not run on builds other
+than the default.
 
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
