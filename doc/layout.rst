@@ -62,7 +62,7 @@ Flop arrays of the RAM wrapper          node RAM of level 0, base RAMs of levels
 Flop registers                          overflow bank (8 entries), key profiles
 ======================================  ==============================================
 
-Synthesis gives 110,166 cells (29,512 registers) and 79 macros for this
+Synthesis gives 115,932 cells (31,075 registers) and 79 macros for this
 build. That is more than the 80,000 cells we aimed at, because the key
 extractor, the command engine and the register block do not shrink with the
 parameters, and the flop arrays of the first tree levels keep their fixed
@@ -96,69 +96,123 @@ and hold slack of each corner.
 figures below. It fails when a step did not finish, a report or a section of
 one is missing or a line does not parse, and it fails the run when setup or
 hold slack is negative at either corner or the router left a DRC violation.
+The detailed route step of the flow stops with an error when a net is left
+unrouted, so a finished route step means that every net was routed.
 
-``make pnr`` also proves the synthesized netlist, and the routed one, equal
-to the RTL, and runs ``four_rule`` and ``random_lookup`` on the routed
-netlist from unknown values (see "Gate-level run" below).
+The slack checks of ``make synth`` are printed for the reduced build but do
+not stop the layout, because the layout is judged after route. The check
+with ideal clocks times the netlist before any buffer is placed, and on this
+release's RTL the reduced build misses the clock there by 731.1 ps at 448
+endpoints. Every one of them starts at ``read_slot_r`` of ``cla_ctr``, whose
+gates drive the same address or enable pin of all 24 counter macros of a
+copy. The layout estimate of synthesis meets the clock by 37 ps, and after
+route every path meets it (see `Results`_). A netlist that synthesis did not
+write still stops the run.
+
+``make pnr`` also proves the routed netlist equal to the RTL and runs
+``four_rule`` and ``random_lookup`` on it from unknown values (see
+`Equivalence`_ and `Gate-level run`_).
 
 Results
 -------
 
 The figures are from one run of ``make pnr JOBS=3`` on the reduced build
-(``min-t1-n4-b4-o8-d292-2048-512-2048``), after detailed route. The clock is
-1,667 ps at both corners, and the power is the flow's estimate with its
-default switching activity, not from a simulation.
+(``min-t1-n4-b4-o8-d292-2048-512-2048``) and this release's RTL, after
+detailed route. The clock is 1,667 ps at both corners, and the power is the
+flow's estimate with its default switching activity, not from a simulation.
 
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
 ==================================  ===============  ===============
-Setup WNS                           +211.2 ps        +668.6 ps
+Setup WNS                           +176.0 ps        +617.9 ps
 Setup TNS                           0 ps             0 ps
-Hold WNS                            +24.4 ps         +10.3 ps
+Hold WNS                            +22.0 ps         +9.4 ps
 Hold TNS                            0 ps             0 ps
-Total power                         169 mW           186 mW
+Total power                         171 mW           189 mW
 ==================================  ===============  ===============
 
 ==================================  ==================================
 Figure                              Value
 ==================================  ==================================
-Standard cells, taps included,      150,648 (10,159 of them hold
-fill cells not                      buffers of the clock tree step)
+Standard cells, taps included,      155,642
+fill cells not
 Macros                              79
-Core area                           136,327 um\ :sup:`2`
+Core area                           138,127 um\ :sup:`2`
 Utilization (macros included)       42.1 %
 Router DRC violations               0
+Unrouted nets                       0
 ==================================  ==================================
 
-The first run, with 256 rule slots, gave +92.0 ps of setup slack at WC and
-+11.8 ps of hold slack at BC, also with no DRC violation. So both runs met
-the 1,667 ps clock at the first attempt. The macros take most of the power
-(143 mW at both corners), because their Liberty views carry a fixed internal
-power per access.
+The layout met the 1,667 ps clock at both corners at the first attempt, as
+the runs on earlier RTL did. The run on the RTL before the overflow bank's
+correction moved into a cycle of its own gave +241.9 ps of setup slack at WC
+and +4.8 ps of hold slack at BC, and the run on the RTL before this release
++211.2 ps and +10.3 ps.
 
 Hold at the inputs needs many buffers, because the input delay of 40 ps is
 taken against the clock at the port while the clock reaches the registers
-through the clock tree. The clock tree step inserted 10,159 hold
-buffers, and the worst hold endpoints during repair were the registers right
-behind the key port (``in_flow_r`` of ``cla_key``).
+through the clock tree. Hold repair inserted 11,897 buffers at the clock tree
+step and 3,308 more after global route, and the worst hold endpoints during
+repair were the registers right behind the key port (``in_flow_r`` and
+``in_len_r`` of ``cla_key``).
 
 Equivalence
 -----------
 
-The equivalence checker proves a netlist equal to a reference of the RTL,
-with the macros compared at their pins and the registers free (mode replace),
-so that registers that synthesis merged or dropped do not stop the proof. The
-synthesized netlist is proved with the stages that synthesis wrote for it as
-hints. The routed netlist has clock tree and hold buffers and resized cells,
-and is proved without hints. Only an exit status of 0 passes, and a proof
-that gives no answer within ``PNR_EQUIV_TIMEOUT`` (1,800 s) fails.
+The routed netlist is proved equal to the RTL in two steps, and both must
+pass:
 
-In the run of ``make pnr`` above, the synthesized netlist was proved equal to
-its RTL in 7.5 minutes of wall time, with 79 macros compared at their pins.
-The synthesized netlist of the first build (256 rule slots) was also proved
-equal, in 9 minutes of wall time and 148 s of processor time. The proof of the
-routed netlist had not ended after 16 minutes when this page was written, so
-it has no result here.
+1. The synthesized netlist against a reference of the RTL. The macros are
+   compared at their pins and the registers are free (mode replace), so
+   registers that synthesis merged or dropped do not stop the proof. The
+   stages that synthesis wrote for the netlist guide the search.
+2. The routed netlist against the synthesized netlist, register by register.
+   The router keeps all 31,075 registers of the synthesized netlist under
+   their names and adds only buffers, clock tree cells, hold buffers and
+   resized or rebuilt gates between them, so every register, port and macro
+   pin is paired and the proof is combinational.
+
+The second step is strict, so the routed netlist has the same registers with
+the same next-state and output functions as the synthesized one, and it
+therefore meets the RTL wherever the synthesized netlist does. A third job
+checks that the second step can fail. It changes one cell in a copy of the
+routed netlist (the first ``AND2`` cell of the file becomes the ``OR2`` cell
+of the same size) and passes only if the checker reports a difference. No
+answer fails it, as it fails the two proofs, whose budget is
+``PNR_EQUIV_TIMEOUT`` (1,800 s).
+
+==========================================  ==========================  ==========
+Job of ``make pnr``                         Result                      Wall time
+==========================================  ==========================  ==========
+Synthesized netlist against the RTL         equal                       5.2 min
+Routed netlist against the synthesized      equal                       52 s
+netlist, register by register
+The same with a planted fault (instance     difference found at the     29 s
+``_115799_``)                               data input of
+                                            ``child_low_r`` of tree
+                                            level 1
+==========================================  ==========================  ==========
+
+These were also run by hand with ``tools/netlist_equiv.py``, on the netlists
+of the RTL before the overflow bank's change:
+
+* The same two proofs passed (about 90 s and 74 s). The planted fault of the
+  same kind (instance ``_111960_``, in the completion unit) was found in 40 s
+  at ``o_axi_wdata``, and one planted in a bucket stage (instance
+  ``_112850_``, behind ``best_r`` of stage 3) in 34 s, at the data input of
+  a resolver register (``pick_carry_r``).
+* The routed netlist straight against the RTL, with the stages of synthesis
+  and the synthesized netlist added to them as a last stage, was proved equal
+  in 259 s. With the planted fault in the completion unit the same job gave
+  no answer within a budget of 900 s, so ``make pnr`` does not use it.
+* The synthesized netlist against the RTL, with that planted fault, gave no
+  answer in 10 minutes and was stopped. A fault made by synthesis would
+  therefore most likely show as no answer rather than a counterexample. That
+  still fails ``make pnr``, but it does not point to the fault.
+
+In the run on the RTL before this release, the routed netlist was proved
+straight against the RTL without hints, and neither the proof nor a planted
+fault had an answer within the budget.
 
 Gate-level run
 --------------
@@ -173,35 +227,33 @@ timing, and the macros are our models in ``rtl/macros``. Every register
 starts unknown.
 
 ``four_rule`` and ``random_lookup`` passed on the routed netlist of the
-reduced build, with every control output known at each of 4,880 and 28,093
+reduced build, with every control output known at each of 4,882 and 28,095
 clock edges, so the block leaves reset with its control outputs known. The
-same two tests passed on the synthesized netlist before layout. The tests
-took 1.5 minutes together.
+two tests took 53 s together.
 
 What was run
 ------------
 
 These were run on the reduced build, on an eight-core machine shared with
-other jobs (load average 25 to 32):
+other jobs (load average 16 to 28):
 
-* ``make pnr JOBS=3``: synthesis, the flow to GDS and the summary passed.
-  Synthesis and the flow took 48 minutes of wall time. The first run, of
-  ``make pnr-layout`` on the build of 256 rule slots, took 26.5 minutes of
-  wall time and 948 s of processor time, with a peak of 2.5 GB. With the
-  proof of the synthesized netlist (148 s of processor time, 9 minutes of
-  wall time) that is at least 10.4 minutes on two cores even if both stay
-  busy throughout, so ``make pnr`` is not in ``.ci/run``.
-* ``make test`` with the parameters of ``PNR_BUILD`` and ``TESTS="four_rule
-  random_lookup latency ovf_directed unit:*"``: 66 of 69 tests passed, and
-  ``latency`` measured 36 cycles. ``upd_opcodes`` failed on indices past the
-  reduced leaf depth, which its testbench now takes from the build, and then
-  passed with the other nine engine tests. ``regs_header`` fails by design,
-  because the register header gives the full depths. ``ovf_directed`` fails on
-  this build shape at the full depths too (a table read of an overflow entry
-  never completes), and is listed as a known issue.
-* The unit tests of the tree, the engine and the counters, and the lint of
-  the default build, passed after the depth changes, so the default build is
-  unchanged.
+* ``make pnr JOBS=3`` on this release's RTL: synthesis (with its slack
+  miss), the flow to GDS, the summary, the three proofs and the gate-level
+  run passed, and ``make pnr`` exited 0. It took 49 minutes of wall time:
+  3 minutes of synthesis, 39 minutes of flow, 7 minutes of proofs and 1 minute
+  of gate-level tests. The flow's steps peaked at 2.7 GB.
+* On the RTL before the overflow bank's change: ``make pnr JOBS=3`` as the
+  make include stood then stopped after synthesis (the slack miss, -837.1 ps
+  with ideal clocks and one command engine path at -55.6 ps), in 3 minutes.
+  Its proof of the synthesized netlist passed. ``make pnr-layout -o synth``
+  on the same netlist then passed (+241.9 ps and +4.8 ps, 151,749 cells,
+  32 minutes of flow), and so did ``make pnr-gates`` and the proofs named
+  above.
+* ``make test`` was not run on the reduced build for this release. The
+  checks of the earlier release on it (66 of 69 tests passed, ``latency``
+  36 cycles, ``regs_header`` failing by design because the register header
+  gives the full depths, ``ovf_directed`` failing on this build shape) are of
+  the RTL before this release.
 
 Not run: a DRC or LVS check beyond the router's own, a power estimate from
 simulated activity, and the layout of any other build.
