@@ -384,11 +384,12 @@ MUTANT_PER_UNIT ?=
 # Checks that left .ci/run for its time limit, run before each release: the
 # whole mutant table, the long scrub tests on the default build, the longer
 # lists of the other builds, and the FIFO test on builds of latency 63 and
-# 60, just below a power of two. CI_LONG are the long scrub tests and the
-# long soak, each but ecc_scrub_pass with a short form in the CI list (see
-# the test plan).
-CI_LONG         := ecc_scrub_pass ecc_scrub_part ecc_scrub_words ecc_scrub_rate ecc_scrub_race soak_mix_long \
-	scrub_action_race
+# 60, just below a power of two. CI_LONG are the tests of the default list
+# that run only here: the long scrub tests and the long soak, each but
+# ecc_scrub_pass with a short form in the CI list (see the test plan), and
+# the soak's second seed.
+CI_LONG         := ecc_scrub_pass ecc_scrub_part ecc_scrub_words ecc_scrub_rate ecc_scrub_race \
+	scrub_action_race soak_mix_long soak_mix_seed2
 RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
 	ovf_directed ovf_range ovf_epochs
 RELEASE_SHIPPED := $(RELEASE_SHORT) host_write_rate_seed30 host_write_rate_seed31 \
