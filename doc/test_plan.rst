@@ -351,6 +351,40 @@ fixed, and no ``TBL_RD`` is placed. On a build with no bank the broken
 action records are read only by the scrubber, because only overflow rules
 use them.
 
+Each build ran the two rows of the list and ten more seeds, 201 to 210,
+given to ``make test`` as a list of its own (``TEST_LIST=<file>`` with the
+rows ``soak_mix_seed<n> top <n> +MAX_CYCLES=400000``). Every run passed, and
+no fault of the RTL was found. Over the twelve runs of each build every case
+of the table builder was drawn.
+
+=======================================  =====  ==========  ============  ==========
+Build and command                        Runs   Results     Cycles of     Seconds a
+                                                compared    the ten       run
+                                                            seeds
+=======================================  =====  ==========  ============  ==========
+Default, ``make test``                   12     16,592 in   24,323 to     79 to 239
+                                                the ten     32,094
+                                                seeds
+One tree, 20 levels, 16 stages,          12     18,092 in   30,926 to     42 to 107
+``make test NUM_TREES=1                         the ten     41,817
+NODE_STAGES=20 BUCKET_STAGES=16``               seeds
+``min`` corner, ``make test              12     14,491 in   53,837 to     8 to 72
+PROFILE=min NUM_TREES=1 NODE_STAGES=4           the ten     58,881
+BUCKET_STAGES=2 OVF_ENTRIES=0``                 seeds
+=======================================  =====  ==========  ============  ==========
+
+The times were taken on a shared eight-core machine with a load average of
+20 to 24. There the rows of the list took 184 and 188 s on the default
+build, and the seeds up to 239 s, so the test does not stay under three
+minutes on a machine that busy. On the default build the two memory clears
+of 8,192 cycles are more than half of the cycles of a run. An earlier form that walked three
+``COMMIT``\ s of each case passed the same ten seeds on all three builds,
+with up to 424 s a run on the default build. ``soak_mix_long`` has run
+once, on the ``min`` corner build (``make test PROFILE=min NUM_TREES=1
+NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=0 TESTS=soak_mix_long``): it
+passed with 8,803 results, seven resets, 13 refused descriptors and 11 full
+completion rings in 223,728 cycles. It has not run on the other builds.
+
 Coverage
 --------
 
