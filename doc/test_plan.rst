@@ -357,21 +357,19 @@ rows ``soak_mix_seed<n> top <n> +MAX_CYCLES=400000``). Every run passed, and
 no fault of the RTL was found. Over the twelve runs of each build every case
 of the table builder was drawn.
 
-=======================================  =====  ==========  ============  ==========
-Build and command                        Runs   Results     Cycles of     Seconds a
-                                                compared    the ten       run
-                                                            seeds
-=======================================  =====  ==========  ============  ==========
-Default, ``make test``                   12     16,592 in   24,323 to     79 to 239
-                                                the ten     32,094
-                                                seeds
-One tree, 20 levels, 16 stages,          12     18,092 in   30,926 to     42 to 107
-``make test NUM_TREES=1                         the ten     41,817
-NODE_STAGES=20 BUCKET_STAGES=16``               seeds
-``min`` corner, ``make test              12     14,491 in   53,837 to     8 to 72
-PROFILE=min NUM_TREES=1 NODE_STAGES=4           the ten     58,881
-BUCKET_STAGES=2 OVF_ENTRIES=0``                 seeds
-=======================================  =====  ==========  ============  ==========
+=================================  =====  ====================  =================  ==========
+Build                              Runs   Results compared      Cycles of the ten  Seconds a
+                                          in the ten seeds      seeds              run
+=================================  =====  ====================  =================  ==========
+Default                            12     16,592                24,323 to 32,094   79 to 239
+One tree, 20 levels, 16 stages     12     18,092                30,926 to 41,817   42 to 107
+``min`` corner                     12     14,491                53,837 to 58,881   8 to 72
+=================================  =====  ====================  =================  ==========
+
+The commands were ``make test`` on the default build, ``make test
+NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16`` and ``make test PROFILE=min
+NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=0``, each once with
+``TESTS="soak_mix soak_mix_seed2"`` and once with the list of seeds.
 
 The times were taken on a shared eight-core machine with a load average of
 20 to 24. There the rows of the list took 184 and 188 s on the default
