@@ -333,8 +333,8 @@ The first life ends in a reset at a random descriptor after its first
 ``COMMIT``, with up to 40 descriptors on the ring, keys queued and, in half
 the runs, results held in the FIFO. The second life starts from the memory
 clear with another case. The test fails unless each life refused a
-descriptor and filled the completion ring, at least one count read and one
-counter read were checked, and some word was broken. ``+LIVES``,
+descriptor and filled the completion ring, at least one count read was
+checked and one ``CTR_RD`` placed, and some word was broken. ``+LIVES``,
 ``+COMMITS`` and ``+KEYS`` (the keys after the last ``COMMIT``) change its
 length. ``soak_mix_long`` runs eight lives with every ``COMMIT`` of each
 case and 3,000 closing keys, for ``make release``.
@@ -377,11 +377,14 @@ build, and the seeds up to 239 s, so the test does not stay under three
 minutes on a machine that busy. On the default build the two memory clears
 of 8,192 cycles are more than half of the cycles of a run. An earlier form that walked three
 ``COMMIT``\ s of each case passed the same ten seeds on all three builds,
-with up to 424 s a run on the default build. ``soak_mix_long`` has run
-once, on the ``min`` corner build (``make test PROFILE=min NUM_TREES=1
-NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=0 TESTS=soak_mix_long``): it
-passed with 8,803 results, seven resets, 13 refused descriptors and 11 full
-completion rings in 223,728 cycles. It has not run on the other builds.
+with up to 424 s a run on the default build.
+
+``soak_mix_long`` has run once on the ``min`` corner build and once on the
+20-level build (``TESTS=soak_mix_long`` with the commands above), and
+passed on both. On ``min`` it compared 8,803 results with seven resets, 13
+refused descriptors and 11 full completion rings in 223,728 cycles (72 s),
+and on the 20-level build 8,213 results with seven resets, 9 refused
+descriptors and 10 full completion rings in 137,996 cycles (158 s).
 
 Coverage
 --------
