@@ -66,7 +66,9 @@ The figures below are from ``make synth`` on the default build with the RTL
 after attempt 2 of the access paths below. The release RTL has since had
 the bank, bucket unit and RAM wrapper changes of `Largest builds`_, and its
 own run is given at the end of that section (+46.9 ps with ideal clocks,
-+22 ps by the layout estimate).
++22 ps by the layout estimate). The latest runs, with the correction stage
+of the overflow bank, are under `Overflow bank correction`_ (+82.7 ps with
+ideal clocks and +50 ps by the layout estimate on the default build).
 
 =========================================  ====================
 Figure                                     Value
@@ -137,6 +139,136 @@ to ``entry_cpl_addr_r`` (command engine, +71.7 ps). Cycle 3 of a tree level
 has +132.7 ps and the tree access register +118.7 ps. The run took
 15 minutes of wall time and 554 s of processor time with 3 threads, at a
 peak of 3.8 GB.
+
+Overflow bank correction
+------------------------
+
+Build 1 of `Largest builds`_ missed the clock with ideal clocks at one
+endpoint in the first compare cycle of an overflow entry (-34.4 ps). That
+cycle corrected the stored slot word with the entry's registered syndrome and
+then compared the corrected fields with the key, so the syndrome decode, the
+flip of one bit and a 128-bit masked compare ran in series.
+
+Each entry now keeps a corrected copy of its slot word (``slot_r``), together
+with the corrected and uncorrectable flags and the syndrome that it reports.
+At every edge the copy loads the correction of the stored word. With a
+write it loads the corrected form of the write bus instead, which the bank
+works out once for all entries. The write select is the last gate ahead of
+the copy, so the entry's write enable, which has hundreds of loads, stays off
+the syndrome tree. The compare cycle starts from the copy and holds only the
+compare, as the bucket stages do. The correction runs in the cycle before,
+in step with the stored word, so the lookup pipeline keeps its length and
+``LATENCY`` is the same on every build. The entry's syndrome register and the
+check of it against the stored word are gone.
+
+One behaviour at the ports changes, and section "Overflow bank" of the
+interface specification now says so. Before, a key that met an entry in the
+cycle of a flop upset got the fail-closed result, because the registered
+syndrome no longer fitted the word. The copy holds the word as it was at the
+last edge, so such a key now gets the result of the word from before the
+upset, and every later key sees the corrected word, as before. The unit test
+``ovf_ecc`` expects this, and on the previous RTL it fails at exactly the
+four keys that meet an upset.
+
+The copy costs registers. Each entry gains the data bits of a slot word, two
+flags and an 8-bit syndrome and loses its syndrome register (54 bits in
+``ipv6``, 32 in ``ipv4``), which is 354 registers per entry in build 1 and
+228 in the default build.
+
+The runs below are ``make synth`` with ``JOBS=3``, one at a time, on the RTL
+of this change. "Before" is the last earlier run of each build. For build 1
+that is the run of `Largest builds`_, made with the scrubber that was later
+taken back out, so its scrubber figure is not one of the release RTL. For
+the default build it is the run on the release RTL. Build 2 has no run on
+the release RTL, because its last runs were made with that scrubber. Its run
+on this RTL (``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4
+BUCKET_STAGES=2 OVF_ENTRIES=512``) was started after the default build and
+had not ended when this page was written, so build 2 has no figure here.
+
+=========================================  ======================  ======================  ======================  ======================
+Figure                                     Build 1, before         Build 1                 Default, before         Default
+=========================================  ======================  ======================  ======================  ======================
+Cells                                      2,897,494               3,640,260               1,171,134               1,355,550
+Registers                                  429,693                 610,968                 202,496                 253,185
+Area                                       1,623,106 um\ :sup:`2`  1,704,982 um\ :sup:`2`  not kept                1,119,044 um\ :sup:`2`
+Worst setup slack, layout estimate         +61 ps                  +65 ps                  +22 ps                  +50 ps
+Worst setup slack, ideal clock             -34.4 ps                +24.6 ps                +46.9 ps                +82.7 ps
+Total negative slack, ideal clock          -34.4 ps                0 ps                    0 ps                    0 ps
+Failing endpoints, ideal clock             1                       0                       0                       0
+Processor time                             2,288 s                 1,521 s                 not kept                699 s
+Wall time                                  40 min                  75 min                  15 min                  48 min
+Peak memory                                9.1 GB                  9.4 GB                  not kept                4.4 GB
+=========================================  ======================  ======================  ======================  ======================
+
+The worst slack of each register group, with ideal clocks:
+
+=========================================  ===========  ===========  ===========  ===========
+Group                                      Build 1,     Build 1      Default,     Default
+                                           before                    before
+=========================================  ===========  ===========  ===========  ===========
+Tree level, cycle 1 (read, syndrome)       +165.0 ps    +339.1 ps    +46.9 ps     +105.6 ps
+Tree level, cycle 2 (correct, count, add)  +133.2 ps    +24.6 ps                  +128.6 ps
+Tree level, cycle 3 (child select)         +104.9 ps    +78.0 ps                  +284.9 ps
+Tree leaf                                  +489.6 ps    +601.8 ps                 +533.3 ps
+Tree access register                       +293.4 ps    +323.9 ps                 +240.3 ps
+Bucket stage, cycle 1 (read, syndrome)     +303.6 ps    +388.8 ps                 +231.5 ps
+Bucket stage, cycle 2 (correct, compare)   +413.4 ps    +436.6 ps                 +446.4 ps
+Bucket stage, cycle 3 (match, merge)       +245.8 ps    +296.7 ps                 +151.0 ps
+Bucket unit, other                         +143.0 ps    +158.1 ps    +124.4 ps    +151.0 ps
+Command engine, fetch address add          +190.5 ps    +257.4 ps                 +206.7 ps
+Command engine, completion address adds    +270.8 ps    +538.8 ps                 +225.4 ps
+Command engine, readback page              +639.6 ps    +496.2 ps                 +614.5 ps
+Command engine, any                        +178.0 ps    +203.6 ps                 +103.1 ps
+Key extractor                              +290.4 ps    +356.5 ps                 +669.0 ps
+Generation unit                            +332.1 ps    +521.4 ps                 +460.1 ps
+Resolver                                   +208.4 ps    +303.3 ps                 +177.3 ps
+Overflow bank                              -34.4 ps     +187.6 ps    +233.2 ps    +129.7 ps
+Counters                                   +222.9 ps    +229.0 ps                 +214.8 ps
+Scrubber                                   +357.9 ps    +237.5 ps    +199.9 ps    +226.4 ps
+Register block                             +116.0 ps    +180.5 ps                 +82.7 ps
+=========================================  ===========  ===========  ===========  ===========
+
+An empty field was not kept from that run.
+
+Both builds meet the clock by both figures, with no failing endpoint. In
+build 1 the bank's worst path is now the compare itself, from ``slot_r`` of
+entry 95 to ``equal_r`` of a 128-bit masked field (+187.6 ps), where the
+corrected bit used to add the decode and one XOR. The worst path of build 1
+is in cycle 2 of a tree level (+24.6 ps, level 11, from the base word's
+syndrome to ``child_over_r``), whose RTL did not change and which had
++133.2 ps in the run before. That is the run-to-run spread described under
+`Tree level paths`_. In the default build the bank's worst path is the
+correction into the copy (``slot_word_r`` to ``slot_r``, +129.7 ps), which
+synthesis built as a chain of full adders for the syndrome, and its worst
+path overall is in the register block's event counts (+82.7 ps).
+
+The copy raised the register count of build 1 by 181,275 and its cells by
+26%, and those of the default build by 50,689 registers and 16% of the
+cells. The area of build 1 grew by 5%. The wall times are of a machine whose
+load average stayed near 20.
+
+These checks passed on the RTL of this change:
+
+* ``make test TESTS="unit:ovf ovf_* ecc_lookup_* four_rule latency
+  random_lookup"`` on the default build, 15 tests, with ``latency`` at 64
+  cycles;
+* ``make test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2
+  OVF_ENTRIES=8 TESTS="unit:ovf ovf_directed four_rule latency"``, 8 of 9
+  tests. ``ovf_directed`` fails its first check there, because it needs
+  four bucket stages, and it passed on the same build with
+  ``BUCKET_STAGES=4``;
+* ``make test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 TESTS=latency``,
+  ``latency`` at 96 cycles against the limit of 125;
+* ``make formal``, 11 of 11, with the record compare proof (``ovf_order``)
+  unchanged, because the inputs of the record compare did not change;
+* ``make mutants MUTANT_UNITS=ovf``, whose three rows moved with their lines
+  (m027 killed by ``ovf_random``, m026 and m028 proved equivalent at 4
+  entries);
+* ``make lint-build PROFILE=ipv6 NUM_TREES=8`` with the lint waivers
+  unchanged, and ``make elab``.
+
+The rest of ``make test``, ``make lint`` on the other shipped builds,
+``make coverage`` and ``make pnr`` were not run on this change.
 
 Largest builds
 --------------
@@ -217,7 +349,7 @@ Build 2 now meets the clock by both figures, and its worst path is in the
 command engine (``wait_head_r`` to ``entry_cpl_r`` of the completion unit,
 +8.9 ps), which this round did not touch. Build 1 meets the clock by the
 layout estimate (+61 ps) and misses it with ideal clocks at one endpoint of
-the bank (-34.4 ps), described under What still misses below. Every other
+the bank (-34.4 ps), described under What still missed below. Every other
 group of build 1 meets the clock.
 
 Tree paths of build 1
@@ -335,19 +467,16 @@ Ports, latency and tests
   the three units (``MUTANT_UNITS=bkt,ovf,ecc make mutants``) give 6 killed
   and 2 proved equivalent, as before.
 
-What still misses
-  Build 1 misses the clock with ideal clocks at one endpoint, in the first
-  compare cycle of bank entry 220 (-34.4 ps). The path runs from the entry's
+What still missed
+  Build 1 missed the clock with ideal clocks at one endpoint, in the first
+  compare cycle of bank entry 220 (-34.4 ps). The path ran from the entry's
   ``syndrome_r`` through the correction of one stored bit into the masked
   compare of a 128-bit field, ending at ``equal_r`` of ``u_match``. The same
-  path of eleven other entries has between +27.8 ps and +102.9 ps, so it sits
-  at the edge of the spread between runs. This cycle holds correction and a
-  wide compare in series, the one place where the bank departs from the
-  timing rules of the architecture. The path was found after the RTL of this
-  round was closed and has not been changed. Correcting the word in a cycle
-  of its own would cost no latency, because the bank's result already waits
-  for the trees in a delay line (40 cycles on the default build, 71 on
-  build 1, 9 at 4 levels and 2 stages), which would give up one stage.
+  path of eleven other entries had between +27.8 ps and +102.9 ps. This
+  cycle held correction and a wide compare in series, the one place where
+  the bank departed from the timing rules of the architecture. The path is
+  closed by the correction stage described under
+  `Overflow bank correction`_.
 
 Default build and the scrubber
   ``make synth`` on the default build with all of this round's changes
