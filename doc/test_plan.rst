@@ -333,8 +333,8 @@ The first life ends in a reset at a random descriptor after its first
 ``COMMIT``, with up to 40 descriptors on the ring, keys queued and, in half
 the runs, results held in the FIFO. The second life starts from the memory
 clear with another case. The test fails unless each life refused a
-descriptor and filled the completion ring, at least one count read and one
-counter read were checked, and some word was broken. ``+LIVES``,
+descriptor and filled the completion ring, at least one count read was
+checked and one ``CTR_RD`` placed, and some word was broken. ``+LIVES``,
 ``+COMMITS`` and ``+KEYS`` (the keys after the last ``COMMIT``) change its
 length. ``soak_mix_long`` runs eight lives with every ``COMMIT`` of each
 case and 3,000 closing keys, for ``make release``.
@@ -350,6 +350,41 @@ dropped. ``DEFAULT_ACTION``, ``FAIL_ACTION`` and the key profiles stay
 fixed, and no ``TBL_RD`` is placed. On a build with no bank the broken
 action records are read only by the scrubber, because only overflow rules
 use them.
+
+Each build ran the two rows of the list and ten more seeds, 201 to 210,
+given to ``make test`` as a list of its own (``TEST_LIST=<file>`` with the
+rows ``soak_mix_seed<n> top <n> +MAX_CYCLES=400000``). Every run passed, and
+no fault of the RTL was found. Over the twelve runs of each build every case
+of the table builder was drawn.
+
+=================================  =====  ====================  =================  ==========
+Build                              Runs   Results compared      Cycles of the ten  Seconds a
+                                          in the ten seeds      seeds              run
+=================================  =====  ====================  =================  ==========
+Default                            12     16,592                24,323 to 32,094   79 to 239
+One tree, 20 levels, 16 stages     12     18,092                30,926 to 41,817   42 to 107
+``min`` corner                     12     14,491                53,837 to 58,881   8 to 72
+=================================  =====  ====================  =================  ==========
+
+The commands were ``make test`` on the default build, ``make test
+NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16`` and ``make test PROFILE=min
+NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=0``, each once with
+``TESTS="soak_mix soak_mix_seed2"`` and once with the list of seeds.
+
+The times were taken on a shared eight-core machine with a load average of
+20 to 24. There the rows of the list took 184 and 188 s on the default
+build, and the seeds up to 239 s, so the test does not stay under three
+minutes on a machine that busy. On the default build the two memory clears
+of 8,192 cycles are more than half of the cycles of a run. An earlier form that walked three
+``COMMIT``\ s of each case passed the same ten seeds on all three builds,
+with up to 424 s a run on the default build.
+
+``soak_mix_long`` has run once on the ``min`` corner build and once on the
+20-level build (``TESTS=soak_mix_long`` with the commands above), and
+passed on both. On ``min`` it compared 8,803 results with seven resets, 13
+refused descriptors and 11 full completion rings in 223,728 cycles (72 s),
+and on the 20-level build 8,213 results with seven resets, 9 refused
+descriptors and 10 full completion rings in 137,996 cycles (158 s).
 
 Coverage
 --------
