@@ -379,12 +379,24 @@ of 8,192 cycles are more than half of the cycles of a run. An earlier form that 
 ``COMMIT``\ s of each case passed the same ten seeds on all three builds,
 with up to 424 s a run on the default build.
 
-``soak_mix_long`` has run once on the ``min`` corner build and once on the
-20-level build (``TESTS=soak_mix_long`` with the commands above), and
-passed on both. On ``min`` it compared 8,803 results with seven resets, 13
-refused descriptors and 11 full completion rings in 223,728 cycles (72 s),
-and on the 20-level build 8,213 results with seven resets, 9 refused
-descriptors and 10 full completion rings in 137,996 cycles (158 s).
+``soak_mix_long`` has run once on each of the three builds
+(``TESTS=soak_mix_long`` with the commands above), and passed each time,
+with seven resets:
+
+=================================  ========  ========  =====  ========  =======
+Build                              Results   Refused   Ring   Cycles    Seconds
+                                             desc.     fills
+=================================  ========  ========  =====  ========  =======
+Default                            9,474     9         9      154,732   321
+One tree, 20 levels, 16 stages     8,213     9         10     137,996   158
+``min`` corner                     8,803     13        11     223,728   72
+=================================  ========  ========  =====  ========  =======
+
+Not every reset meets descriptors on the ring. The 40 descriptors placed
+before it may have finished in the wait, and a case with one ``COMMIT`` is
+cut after it. Three of the seven resets of the default build's long run
+came with no descriptor outstanding, though each had keys queued and
+results missing.
 
 Coverage
 --------
