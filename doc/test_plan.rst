@@ -394,7 +394,7 @@ One tree, 20 levels, 16 stages     8,213     9         10     137,996   158
 
 Not every reset meets descriptors on the ring. The 40 descriptors placed
 before it may have finished in the wait, and a case with one ``COMMIT`` is
-cut after it. Three of the seven resets of the default build's long run
+cut after it. Four of the seven resets of the default build's long run
 came with no descriptor outstanding, though each had keys queued and
 results missing.
 
