@@ -49,6 +49,7 @@ File                       Contents
 ``cla_tests_ecc.sv``       ECC and scrubber tests
 ``cla_tests_scrub.sv``     Scrubber tests that stop before the pass ends
 ``cla_tests_param.sv``     Key-profile tests, and the cases of small builds
+``cla_tests_soak.sv``      The soak test, every feature at once
 ``cla_tb_cover.sv``        Cover points, bound into the design and ``cla_tb``
 =========================  ==================================================
 
