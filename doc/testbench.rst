@@ -433,7 +433,7 @@ Verilator places a point on every arm of an ``if``, ``case`` or ``?:``, and
 we count those as branches. A line counts as covered when any point on it
 was hit in any instance. Excluded files and functions are listed with their
 reasons in ``dv/tests/coverage_exclusions.txt``. The target prints a table
-per file, writes every unreached line and branch point to ``unreached.txt``
+per file and one per unit, writes every unreached line and branch point to ``unreached.txt``
 beside the merged data, and prints one PASS or FAIL line each for lines and
 branches against 90% and for every listed cover point, with the tests that
 reached it. It fails when either figure is under 90%, when a listed cover
@@ -480,7 +480,13 @@ rule sits in the last tree, so ``c_wildcard_depth_one`` says less here than
 it would on four trees.
 
 The tests take every table address from the depths of the build, so the
-whole list runs on the coverage build. Leaf, action and counter indices come
+whole list runs on the coverage build, and every test but one passes there.
+``scrub_action_race`` sweeps one offset of its host write per step, and
+each step takes four overflow entries, so with 32 entries it runs 8 steps,
+and its five offsets without a read gap all put the host write ahead of the
+scrub. Its check that both orders occur then fails, in the simulator and in
+Verilator alike, and ``dv/tests/known_failures.txt`` lists it for builds of
+32 entries. Leaf, action and counter indices come
 from the depth defines through the testbench package (``LEAF_COUNT``,
 ``ACTION_COUNT``), and level depths and ``BUCKETS`` from the formulas of
 :doc:`interface`. Where a test names a fixed index of the full depths, it
