@@ -595,102 +595,68 @@ reached by construction on every build.
 Last measurement
 ~~~~~~~~~~~~~~~~
 
-The last measurement is of the coverage build, with every test of the list,
-and every test passed. ``taskset -c 2-7 make coverage JOBS=2`` was started
-on a machine loaded by other jobs (load average 25 to 29 during the
-compile). Verilator made 132 MB of C++ in 513 files from the instrumented
-``cla_tb`` in about five minutes, but the compile at ``-O1`` went at about
-1 MB of C++ a minute on the two jobs, so it would have run past the
-two-hour build limit that the target had then. We stopped the target after 14 minutes, raised
-``COVERAGE_BUILD_TIMEOUT`` to four hours and ran the two passes by hand with
-the target's own regression command line:
-
-* The top-level pass ran in the target's folder, so its compile went on from
-  the objects already made. It read a durations file of our own, which only
-  changes the order of the tests, so that the tests of the cover points and
-  the tests changed for the smaller depths started first.
-* The unit pass ran once per unit testbench, each in a folder of its own, so
-  that no two testbenches compiled at the same time.
-* The data of the twelve runs was merged with the target's command line of
-  ``dv/tests/coverage.py``.
-
-So the target itself has not been run from start to end with these changes.
-The measured RTL is also older than the release in two places: the event
-counts still sat in ``cla_csr``, and the overflow bank, the bucket unit, the
-RAM wrapper and the scrubber had not yet had their timing changes (see
-:doc:`timing`). Those files have not been measured since.
-On this data its coverage check passes (``dv/tests/coverage.py`` exits with
-zero).
+The figures below come from one run of ``taskset -c 2-7 make coverage
+JOBS=2`` from start to end, on the coverage build
+(``ipv4-t1-n12-b8-o32-d292-2048-512-2048``) and the RTL of this release,
+with every test of the list. The machine was loaded by other jobs (load
+average 16 to 26). Verilator made 146 MB of C++ in 519 files from the
+instrumented ``cla_tb`` in about two minutes, and the compile at ``-O1``
+took 63 minutes on the two jobs.
 
 =========  =====  ======  ======  =============================================
 Pass       Tests  Passed  Failed  Wall time on two jobs
 =========  =====  ======  ======  =============================================
-Top-level  58     58      0       4,975 s, of which 3,448 s for the rest of the
-                                  compile (about 67 minutes of compile in all)
-                                  and 2,386 s of test time
-Unit       65     65      0       2,818 s in eleven runs of one testbench
-                                  each (the first on one job), 933 s of it
-                                  for ``cla_tree_tb``
+Top-level  60     59      1       6,190 s, of which 65 minutes for the build
+                                  and 4,503 s of test time
+Unit       67     67      0       2,307 s
 =========  =====  ======  ======  =============================================
 
-The longest top-level tests were ``ecc_scrub_pass`` (665 s),
-``ecc_scrub_part`` (401 s) and ``backpressure`` (107 s). The tests that
-failed on the coverage build in the measurement before this one (they
-addressed words past its depths) now all pass there, in the simulator and in
-Verilator, and their entries have left ``dv/tests/known_failures.txt``.
-They also pass on the default build in the simulator, and on the layout
-build in the simulator only.
+The failed test is ``scrub_action_race``, whose check of the two orders
+cannot pass with the 32 overflow entries of the coverage build (see
+`Coverage build`_). Its run adds no data, so the figures are those of the
+other tests. The target exited with 1 because of that test, which was
+listed in ``dv/tests/known_failures.txt`` only after the run had started,
+and ``dv/tests/coverage.py`` passed every figure and cover point. The whole
+run took 8,506 s. The longest top-level tests were ``ecc_scrub_pass``
+(1,001 s), ``ecc_scrub_part`` (820 s) and ``backpressure`` (237 s).
 
-With the 123 runs, ``dv/tests/coverage.py`` gives:
+``dv/tests/coverage.py`` gives:
 
 ======================  ======================  ======================
 Tests                   Lines                   Branches
 ======================  ======================  ======================
-Unit tests alone        99.1% (2,662 of 2,687)  95.6% (809 of 846)
-Top-level tests alone   99.6% (2,674 of 2,686)  96.3% (809 of 840)
-Both                    99.6% (2,684 of 2,695)  96.8% (819 of 846)
+Unit tests alone        99.6% (2,712 of 2,724)  98.2% (815 of 830)
+Top-level tests alone   99.6% (2,711 of 2,723)  96.2% (793 of 824)
+Both                    99.6% (2,721 of 2,732)  98.3% (816 of 830)
 ======================  ======================  ======================
 
-Both figures are above the 90% target. Every unit is above it for lines,
-and every unit but the register block for branches:
+Both figures are above the 90% target, and so is every unit, for lines and
+for branches:
 
-============  ======================================  ======================  =====================
+============  ======================================  ======================  ======================
 Unit          Files                                   Lines                   Branches
-============  ======================================  ======================  =====================
+============  ======================================  ======================  ======================
 ``cla_key``   ``cla_key``                             100.0% (41 of 41)       100.0% (4 of 4)
 ``cla_gen``   ``cla_gen``                             100.0% (159 of 159)     100.0% (52 of 52)
-``cla_tree``  ``cla_tree``, ``_level``, ``_leaf``,    99.5% (558 of 561)      97.7% (127 of 130)
-              ``_count``
-``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (221 of 221)     100.0% (72 of 72)
+``cla_tree``  ``cla_tree``, ``_count``, ``_leaf``,    99.5% (558 of 561)      97.7% (127 of 130)
+              ``_level``
+``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (237 of 237)     100.0% (74 of 74)
               ``cla_rule_match``
-``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (179 of 179)     100.0% (52 of 52)
+``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (191 of 191)     100.0% (50 of 50)
 ``cla_res``   ``cla_res``, ``_action``                100.0% (244 of 244)     100.0% (76 of 76)
 ``cla_ctr``   ``cla_ctr``                             100.0% (245 of 245)     98.9% (89 of 90)
-``cla_upd``   ``cla_upd``, ``_fetch``, ``_exec``,     99.6% (444 of 446)      98.6% (138 of 140)
-              ``_cpl``
+``cla_upd``   ``cla_upd``, ``_cpl``, ``_exec``,       99.6% (444 of 446)      98.6% (138 of 140)
+              ``_fetch``
 ``cla_ecc``   ``cla_ecc``                             96.7% (176 of 182)      92.6% (50 of 54)
-``cla_csr``   ``cla_csr``, ``_count``, ``_log``       100.0% (314 of 314)     89.2% (107 of 120)
+``cla_csr``   ``cla_csr``, ``_count``, ``_events``,   100.0% (323 of 323)     100.0% (104 of 104)
+              ``_log``
 ``cla_top``   ``cla_top``                             100.0% (8 of 8)         no points
 Common        ``common/*``                            100.0% (95 of 95)       92.9% (52 of 56)
-============  ======================================  ======================  =====================
+Total                                                 99.6% (2,721 of 2,732)  98.3% (816 of 830)
+============  ======================================  ======================  ======================
 
 The points left unreached, with their reasons:
 
-* ``cla_csr.sv`` 520, 563, 565, 568, 573, 575 and 577: the ``else`` arms of
-  register fields written with that field's strobe bit low (``CTRL``, bytes
-  0 and 3 of ``SCRUB_CTRL``, ``ECC_INJECT`` and the key profiles). No test
-  writes these fields with a partial strobe, so this is a gap in the tests.
-* ``cla_csr.sv`` 534 and 544: a write to ``CMD_CONS`` while the ring is
-  enabled and not halted, and a write to ``CPL_PROD`` while the ring is
-  enabled, which the block ignores. No test writes them then, so this is a
-  gap in the tests.
-* ``cla_csr.sv`` 592 and ``cla_csr_count.sv`` 49, 64 and 80: the carry into
-  the upper half of a 64-bit count and the saturation of a 32-bit count,
-  which need 2^32 events.
-* The counts have since moved from ``cla_csr.sv`` to ``cla_csr_events.sv``,
-  where ``regs_event_counts`` reaches the carry and the saturation with 8-bit
-  count registers. Coverage has not been measured again since then, so the
-  line numbers of ``cla_csr.sv`` above are those before the move.
 * ``cla_ctr.sv`` 86, ``cla_ecc.sv`` 90 to 96 and 161 to 163, and
   ``cla_tree_count.sv`` 199 and 200: an ``if`` or ``case`` arm whose body is
   a ``return``. Verilator 5.052 counts no hit on such an arm whether it runs
@@ -707,18 +673,24 @@ The points left unreached, with their reasons:
 * ``cla_upd_fetch.sv`` 161 and 162: a flush while a read address waits for
   ``arready``.
 * ``cla_ecc_fix.sv`` 82 and ``cla_fifo.sv`` 186: assertion code that only
-  unknown inputs or a broken FIFO take. ``cla_ram_sp.sv`` 129 and
+  unknown inputs or a broken FIFO take. ``cla_ram_sp.sv`` 132 and
   ``cla_ram_1r1w.sv`` 69: the read of an address past the array, which no
   unit issues.
 
-The register block (``cla_csr``, ``cla_csr_count`` and ``cla_csr_log``) is
-at 89.2% (107 of 120) of its branches, under the target. Of its 13 unreached
-branch points, four need 2^32 events and the other nine are writes that no
-test makes. Compared with the measurement before this one,
-``count_clear_traffic`` (new in the list) reaches the clearing of the
-lookup, hit and miss counts by a write, and ``regs_header``, which now runs
-on the coverage build, adds a partial write of ``SCRUB_CTRL`` and an
-``ECC_INJECT`` write of the undefined value 3.
+The register block (``cla_csr``, ``cla_csr_count``, ``cla_csr_events`` and
+``cla_csr_log``) now reaches every one of its branch points. Partial byte
+strobes on ``CTRL``, ``SCRUB_CTRL``, ``ECC_INJECT`` and the key profiles,
+and writes of ``CMD_CONS`` and ``CPL_PROD`` while the ring runs, come from
+``regs_strobes``, which checks them against sections "CSR port" and "Registers" of the
+interface specification. It writes every read-write register 800 times
+with random data and strobes while ``RING_EN`` and the halted state change,
+and compares each readback and the register outputs with a model of the
+table. The carry into ``_HI`` and the saturation of the counts come from
+``regs_event_counts`` at 8-bit count registers (its points sit in the
+same lines at both widths). Unit tests alone leave seven branch points of
+``cla_csr.sv`` unreached, the engine's advance of ``CMD_CONS`` and
+``CPL_PROD`` and the clear of ``ECC_INJECT``, whose inputs the register
+testbench holds low, and the top-level tests reach them.
 
 The cover points, read from the merged data:
 
@@ -730,17 +702,17 @@ Cover point                    Reached by (hits)
                                ``host_write_rate_seed30`` and ``_seed31``
                                (271 in all)
 ``c_wildcard_depth_one``       ``builder_update_seed43`` (55)
-``c_scrub_host_race``          ``scrub_host_race`` (4),
-                               ``scrub_host_race_seed90`` (6)
+``c_scrub_host_race``          ``scrub_host_race`` and
+                               ``scrub_host_race_seed90`` (10 in all)
 ``c_bucket_error_mid_burst``   ``ecc_burst`` and ``finding11_malformed``
                                (6,685 in all)
 ``c_result_generation``        16 tests (105,541), among them
                                ``commit_both_live`` and
                                ``builder_update_seed43``
-``c_result_order``             49 tests (1,580,271)
+``c_result_order``             50 tests (1,600,274)
 ``c_interlock_checked``        18 tests (8,185), among them
                                ``scrub_host_race`` and ``ecc_scrub_rate``
-``c_counter_sums``             50 tests (one hit each)
+``c_counter_sums``             51 tests (one hit each)
 =============================  ===============================================
 
 Builds in CI
