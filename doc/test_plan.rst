@@ -80,13 +80,17 @@ Overflow bank                          ``ovf_directed``, ``ovf_range``,         
 Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See :doc:`test_plan_host`
 Registers and header                   ``regs_header``, ``csr_first_cycle``,           Header values equal the RTL's, the
                                        ``count_clear_traffic``,                        four ECC event inputs in every
-                                       ``regs_event_counts``                           combination and on random cycles in
+                                       ``regs_event_counts``, ``regs_strobes``         combination and on random cycles in
                                                                                        ``ECC_CORR_CNT`` and
                                                                                        ``ECC_UNCORR_CNT``, lookup, hit and
                                                                                        miss counts cleared through either
                                                                                        half under traffic and backpressure,
                                                                                        carry into ``_HI``, wrap and
-                                                                                       saturation at 8-bit registers
+                                                                                       saturation at 8-bit registers,
+                                                                                       writes with partial strobes,
+                                                                                       unmapped and unaligned writes, and
+                                                                                       ring registers written while the
+                                                                                       ring runs or is halted
 Shared pieces                          ``common_ecc``, ``common_ram``,                 Every single-bit error, macro tiling,
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
 Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
