@@ -876,34 +876,96 @@ Only in ``make release``
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These checks left ``.ci/run`` for its time limit and run in ``make
-release`` before each release. None of them measures a target of the
-requirements.
+release`` before each release. The six long scrub tests (the Makefile's
+``CI_LONG``) run on the default build, and ``.ci/run`` leaves them out of
+that build's list. Each of them but ``ecc_scrub_pass`` has a short form in
+the CI list with the same seed and a shorter run. None of the checks
+measures a target of the requirements.
 
-=============================  ================  ===========================
-Check                          Build             Last result
-=============================  ================  ===========================
-``ecc_scrub_pass``             Default           Passed (1,966,077 cycles)
-                                                 in ``.ci/run`` on six
-                                                 cores. In the two-core run
-                                                 it was stopped by the old
-                                                 900 s wall limit.
-Mutant rows past the first     Default           28 killed and 2 proved
-two of each unit (8 of 30)                       equivalent, previous
-                                                 release
-``make release`` lists of the  20 levels, the    Passed in ``.ci/run`` on
-other builds beyond their CI   largest, the      six cores before they left
-lists, four tree unit tests    smallest and      CI
-among them                     eight trees
-=============================  ================  ===========================
+====  =======================================  ==========================================
+Part  Build                                    What runs
+====  =======================================  ==========================================
+1     Default                                  The whole mutant table
+                                               (``MUTANT_TIMEOUT=900``)
+2     Default                                  ``CI_LONG``
+3     ipv4, 1 tree, 20 levels, 16 stages       Release list and unit tests
+4     ipv6, 8 trees, 20 levels, 16 stages      Release list and unit tests
+5     min, 1 tree, 4 levels, 2 stages,         Short release list but ``ovf_directed``,
+      no overflow bank                         ``commit_both_live`` and unit tests
+6     ipv4, 8 trees, 512 overflow entries      Short release list and unit tests
+7     Default with 7 bucket stages             ``finding7_fifo`` (latency 63)
+8     Default with 4 bucket stages             ``finding7_fifo`` (latency 60)
+====  =======================================  ==========================================
 
-``ecc_scrub_part`` runs the first 60% of the pass of ``ecc_scrub_pass``
-with the same table, keys and broken counter pair, and the same log, count
-and readback checks (see :doc:`test_plan`). CI runs the first two rows of
-each unit of the mutant table (``MUTANT_PER_UNIT=2``). The release lists of
-the other builds are the short list with ``builder_update``,
-``host_write_rate`` and the ``ovf_`` tests, and on the 20-level and largest
-builds also the counter, credit and ECC tests, the larger builder tables and
-``random_lookup`` with its seed 41.
+The short release list is ``four_rule``, ``random_lookup``,
+``builder_update``, ``latency``, ``host_write_rate`` and the three ``ovf_``
+tests. The release list adds the write rate with its seeds 30 and 31, the
+counter tests under traffic (``ctr_read_clear_traffic`` and
+``ctr_repeat_hits``), ``finding2_commit_backpressure``, ``finding7_fifo``,
+``ecc_lookup_single``, ``random_lookup_seed41``, ``builder_update_seed43``
+and ``throughput_200k``, which runs 20,000 keys there (``+KEYS=20000``).
+Parts 3 to 6 run with ``SKIP_REPEATS=1``, described below.
+
+Last run
+^^^^^^^^
+
+The last run was ``taskset -c 2-7 make release JOBS=3`` on commit
+``4360fae``, which holds the overflow bank's correction stage, the simulator
+driver with one process per test and the short scrub tests in CI. It ran on
+an eight-core machine whose cores were shared with other jobs, at a load
+average of 18 to 26, so the times are those of a loaded machine. The wall
+time of a part is the one its runner printed, and that of a test includes
+the compile of its testbench where it was the first to need it.
+
+====  ===========================  ==========  ============================================
+Part  Result                       Wall time   Figures
+====  ===========================  ==========  ============================================
+1     Passed, 30 rows              321 s       28 killed, 2 proved equivalent (``m026`` and
+                                               ``m028``, at 4 overflow entries)
+2     Passed, 6 of 6               1,984 s     See the next table
+3     Passed, 78 of 78 (6 unit     803 s       Latency 96 cycles, no stall or bubble over
+      tests skipped as repeats)                20,000 keys, write gap at most 115 cycles
+                                               (114 at ``UPD_SHARE = 16``), ``CTR_RD`` in
+                                               36, 150 and 153 cycles (idle, keys in 119
+                                               of 120 cycles, keys on every cycle)
+4     Not ended when this was      Not ended   No stall or bubble over 20,000 keys, write
+      written, 20 of 84 passed                 gap at most 118 cycles (115 with
+      and none failed                          ``CTR_RD``, 114 at ``UPD_SHARE = 16``),
+                                               ``CTR_RD`` in 36, 150 and 153 cycles
+5     Not reached                  Not run
+6     Not reached                  Not run
+7     Not reached                  Not run
+8     Not reached                  Not run
+====  ===========================  ==========  ============================================
+
+Part 4 was still running when this page was written, about 90 minutes
+after the start, so parts 4 to 8 have no result on this RTL yet. The
+figures of part 4 come from the tests that had ended. Its ``latency``
+test had not ended, so the latency of the largest corner build was not
+measured in this run.
+
+The six tests of ``CI_LONG`` ran side by side on three jobs.
+
+=======================  ===========================  ====  =======  =========  =====================================
+Test                     Short form in CI             Seed  Result   Wall time  Figures
+=======================  ===========================  ====  =======  =========  =====================================
+``ecc_scrub_pass``       None                         88    Passed   828 s      Scrub pass in 1,966,077 cycles with
+                                                                                keys in 119 of 120 cycles (bound
+                                                                                4,318,528), 8,192 parser stall
+                                                                                cycles, 1,942,498 results checked
+``ecc_scrub_part``       ``ecc_scrub_part_early``     91    Passed   943 s      Both copies of the counter pair
+                                                                                corrected at 184,630 and 1,167,475
+                                                                                cycles, 1,537 parser stall cycles
+``ecc_scrub_words``      ``ecc_scrub_words_early``    83    Passed   1,138 s    Idle pass of 168,616 words in
+                                                                                250,111 cycles (bound 1,368,928),
+                                                                                second pass 252,162 cycles
+``ecc_scrub_rate``       ``ecc_scrub_rate_short``     85    Passed   986 s      No stall or bubble over 200,000 keys
+                                                                                with the scrubber running
+``ecc_scrub_race``       ``ecc_scrub_race_early``     87    Passed   712 s      4 host writes with the scrubber
+                                                                                within two words, none timed out
+``scrub_action_race``    ``scrub_action_race_short``  92    Passed   457 s      24 races on action records, the host
+                                                                                first in 10 and the scrubber in 14
+=======================  ===========================  ====  =======  =========  =====================================
 
 A unit test whose testbench top takes none of the parameters that differ from
 the default build, on the same key layout, would repeat the default run with
