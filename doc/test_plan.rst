@@ -462,57 +462,93 @@ flag, and every lookup of generation 0 after the write must miss where the
 rule was. A scrub write-back that landed after the host write would bring
 back the old corrected word, and both checks would fail.
 
-The list runs the test on seed 87. For this release it was also run on the
-seeds below with ``make test TEST_LIST=<list>``, where the list repeats the
-test's line under each seed (``ecc_scrub_race_seed201 top 201
-+MAX_CYCLES=4000000`` and so on) and ``TEST_TIMEOUT=2400``. On the default
-build seeds 301 to 307 ran from one list on two jobs, and the later seeds
-one to a list on one job, two lists at a time.
+The list runs the test on seed 87. For the finding below we ran further
+seeds, each from a list of its own that holds the test's line under that
+seed (``ecc_scrub_race_seed351 top 351 +MAX_CYCLES=4000000``), with ``make
+test TEST_LIST=<list> TEST_TIMEOUT=2400`` and one job, one list of each
+build at a time. We planned seeds 351 to 400 on the 20-level build and 301
+to 350 on the default build. On a machine loaded by other jobs a seed took
+229 to 893 s on the 20-level build and 551 to 1,278 s on the default build,
+so only the seeds in the table ran, and 35 and 40 of the planned seeds did
+not. The rows of this release ran on its RTL before the overflow bank came
+to compare from a corrected copy, which this test, with no overflow rule,
+does not reach through a lookup. The earlier
+rows ran before the bucket unit got an access address per RAM, which lies
+on the path of a visibility scrub, and before the bank and RAM wrapper
+changes of this release.
 
-========================================  ================  =====================
-Build                                     Seeds             Result
-========================================  ================  =====================
-1 tree, 20 levels, 16 stages              87, 201 to 249    49 passed, seed 223
-                                                            timed out
-Default                                   301 to 340        40 passed
-========================================  ================  =====================
+=========================  ==========  ================  =====================
+Build                      RTL         Seeds             Result
+=========================  ==========  ================  =====================
+1 tree, 20 levels,         this        351 to 365        15 passed
+16 stages                  release
+Default                    this        301 to 310        10 passed
+                           release
+1 tree, 20 levels,         earlier     87, 201 to 249    49 passed, seed 223
+16 stages                                                timed out
+Default                    earlier     301 to 340        40 passed
+=========================  ==========  ================  =====================
+
+Every run of this release wrote all four targets with the walk within two
+words of them (``MEASURE scrub_race_near 4``), started once and printed no
+simulator fault. Seed 351 ran in a list of all 50 seeds on two jobs, which
+we stopped after its run had printed its pass line, to run the two builds
+side by side. The others ran one seed to a list.
 
 Seed 223 timed out because the simulator met an internal fault three
 minutes into the run and started it again from time 0 in a much slower
 form, which printed nothing more before the time-out. Run again, the same
 seed met no fault and passed in 208 s, so the time-out comes from the
-simulator (see ``tools/README.rst``) and not from the design or the test.
-On the default build every seed wrote all four targets with the walk within
-two words of them (``MEASURE scrub_race_near 4``). The runs of one seed
-took 227 to 767 s each on a machine loaded by other jobs, so 10 of the 50
-planned seeds did not run. The simulator started the run of seed 306 a
-second time about ten minutes in, for a reason that its files do not show,
-and the second run passed.
+simulator (section "Simulation" of the tools page in ``tools/``) and not
+from the design or the test. The simulator started the run of seed 306 of
+the earlier default rows a second time about ten minutes in, for a reason
+that its files do not show, and the second run passed.
 
-One run of an earlier version of the test on the 20-level build returned
-an older action record for action 0x40 from result 7,066 on, and a rerun
-hit the watchdog. The design and test of the version that first recorded
-the failure passed on the 20-level build with seeds 85 to 92, so the
-failure was not reproduced and its cause is not known. Seed 87 of that
-version printed the same log twice, line for line, so two runs of one seed
-that end differently had either a change of design, test or seed between
-them, or a simulator fault in one of them. At one word per
-key gap the action and counter walks come to word 0x40 after about 7,500
-results, near where the results went wrong. By :doc:`interface` neither
-unit writes back a word that its scrub found clean, however, and a host
-write waits until the unit is free, so no path by which a scrub could change
-the record is known.
+One run on the 20-level build of a form of the test older than any in the
+repository returned an older action record for action 0x40 from result
+7,066 on, and a rerun ran into the cycle watchdog with no error. The log,
+the seed and that form were not kept. When the failure was first recorded
+the list held seed 87 alone, so we rebuilt the test and design of the
+commit that first recorded it and ran seed 87 twice on the 20-level build
+(``make test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16
+TEST_LIST=<list>``, the list holding the seed under two names). Both runs
+passed with the same log, line for line: 755,198 results, and three targets
+raced, because that form stopped waiting for bucket 0 after 400,000 cycles.
+The same form had passed seeds 85 to 92 before. No committed form has failed, so there are no two commits to bisect
+between, and the cause is not known. What we ruled out:
+
+* A host write in the committed forms. No form writes to the table before
+  result 7,066, because the walk reaches the first target only about
+  736,000 cycles in on this build (the first form gave up at 400,100). Up
+  to that point only the scrubber and the keys run, and every seed above
+  passes through that phase. At one word per key gap the action and
+  counter walks come to word 0x40 after about 7,500 results, near where the
+  results went wrong, but they find it clean.
+* A scrub that puts an old word over a new one. A scrub writes back only a
+  word that it corrected, and in this test the action and counter words are
+  clean. A scrub holds its unit's access register from its read to its
+  write-back, so no host write lands between them, and a cancel meets only
+  a scrub that has not read. We read this in the action unit, the bucket
+  unit's visibility path, the counter unit and the dispatch in ``cla_gen``,
+  and ``scrub_action_race`` (below) places a host write of a record that
+  keys read against its scrub, in both orders and to the cycle, on both
+  builds.
+* The simulator faults recorded on this test and build. Each shows as a
+  restart from time 0 and ends in a pass or in a run that prints nothing
+  more until the wall time-out. Neither prints a scoreboard error, and the
+  rerun stopped at the testbench's cycle watchdog, not at the wall limit.
 
 Note that the scoreboard does not count the hit of a result that matches no
 epoch, so every later result on that counter copy then fails its hit check
 as well. An early form of ``scrub_action_race`` met this after one result
 that the test's own epochs could not place: 2,733 errors followed, and the
 20 that the log shows were all on the hit field of counter 64 copy B. A
-single wrong result therefore reads as wrong
-results "from result N on", and the failure above may have been one wrong
-action record. ``scrub_action_race`` (below) places scrubs and host writes
-of action records that keys read, with the keys in the cycles around them,
-and passes on both builds.
+single wrong result therefore reads as wrong results "from result N on",
+and the failure above may have been one wrong action record. Both failures
+were on action 0x40 and its counter, the first raced record of
+``scrub_action_race`` and the action of the first rule of
+``ecc_scrub_race``. ``scrub_action_race`` rewrites records that keys read,
+but no committed form of ``ecc_scrub_race`` rewrites an action record.
 
 Both orders of a scrub and a host write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
