@@ -732,7 +732,8 @@ and tree count at the largest depths.
 =====================================  ==========================================
 Build                                  List in CI
 =====================================  ==========================================
-ipv4, 4 trees, 12 levels, 8 stages     Whole list but ``ecc_scrub_pass``
+ipv4, 4 trees, 12 levels, 8 stages     Whole list but the Makefile's
+                                       ``CI_LONG``
 ipv4, 1 tree, 20 levels, 16 stages     Short list, the depth list below and
                                        unit tests but four tree tests
 ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
@@ -742,21 +743,21 @@ no overflow bank                       tests
 ipv4, 8 trees, 512 overflow entries    Short list but ``latency``,
                                        ``ovf_directed`` and unit tests but four
                                        tree tests
-ipv6, 8 trees, 20 levels, 16 stages    ``four_rule``, ``latency``, the layout
-                                       list below and unit tests but four tree
-                                       tests
+ipv6, 8 trees, 20 levels, 16 stages    ``four_rule``, ``latency`` and unit
+                                       tests but four tree tests
 =====================================  ==========================================
 
 The short list is ``four_rule``, ``random_lookup`` and ``latency``, which
 walk every tree and bucket stage and check the pipeline length. The build of
 20 levels adds the tests that depend on depth: the table builder at that
-depth (``builder_update``), the write rate with and without counter reads
-(``host_write_rate`` and its seeds 30 and 31), the full rate
-(``throughput_200k``), and the counter pipeline and result FIFO under traffic
-(``ctr_read_clear_traffic``, ``finding7_fifo``). The largest corner build
-adds the tests that depend on the ``ipv6`` layout and on eight trees: the
-write rate with counter reads (``host_write_rate_seed30``) and the range
-fields of the overflow bank (``ovf_range``). The smallest build adds
+depth (``builder_update``), the write rate with counter reads
+(``host_write_rate`` seeds 30 and 31), the full rate (``throughput_200k``),
+and the counter pipeline and result FIFO under traffic
+(``ctr_read_clear_traffic``, ``finding7_fifo``). The write rate without
+counter reads on that build, and on the largest corner build the write rate
+with counter reads and the range fields of the overflow bank
+(``host_write_rate_seed30``, ``ovf_range``), run in ``make release``. The
+smallest build adds
 ``commit_both_live``, whose result FIFO depth follows the build. Four tree
 unit tests (``tree_random``, ``tree_ecc``, ``tree_access_under_traffic`` and
 ``tree_scrub``) run on the default build only, and ``tree_malformed`` runs
@@ -765,8 +766,10 @@ run ``throughput_200k`` with 20,000 keys (``+KEYS=20000``) where the default
 build runs 200,000, because the pipeline reaches its steady state within a
 few hundred keys.
 
-The rest of the list runs on the default build only: the scrub passes take
-about two million cycles on every build, the ring protocol sits in the
+The rest of the list runs on the default build only, but for ``CI_LONG``
+(the long scrub tests, the long soak and the soak's second seed, which run
+in ``make release``, each long test with a short form in CI): the scrub
+passes take about two million cycles on every build, the ring protocol sits in the
 command engine alone, the key profiles in ``cla_key`` alone, and the other
 tests check behaviour that the build parameters do not change. Every target
 of the requirements is measured in CI on the default build: the full rate
