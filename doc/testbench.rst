@@ -787,12 +787,13 @@ builder or the Makefile has changed, and every test run has a test folder of
 its own. Two workers then take the steps from one queue, longest first, each
 with half of the cores (one each on two cores), so that the simulators never
 outnumber the cores and a worker that finishes early takes the next step.
-The default build's list is dealt into four parts of about equal time
-(``make test TEST_PART=1/4`` to ``4/4``). ``make test`` deals the tests
-longest first, each to the part with the least time so far, by the times in
-``dv/tests/durations.txt``, and writes each part to a folder of its own. The
-tests of one unit testbench go to one part together, so that every unit
-testbench is built once and only ``cla_tb`` is built in every part. A test
+The default build's list is dealt into two parts of about equal time
+(``make test TEST_PART=1/2`` and ``2/2``), so that each worker starts with
+one. ``make test`` deals the tests longest first, each to the part with the
+least time so far, by the times in ``dv/tests/durations.txt``, and writes
+each part to a folder of its own. The tests of one unit testbench go to one
+part together, so that every unit testbench is built once and only
+``cla_tb`` is built in both parts. A test
 missing from that file counts as long as the longest one there. Lint
 runs its builds one at a time, because Verilator takes 4.7 GB on the
 ``ipv6`` build.
