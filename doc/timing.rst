@@ -181,9 +181,9 @@ that is the run of `Largest builds`_, made with the scrubber that was later
 taken back out, so its scrubber figure is not one of the release RTL. For
 the default build it is the run on the release RTL. Build 2 has no run on
 the release RTL, because its last runs were made with that scrubber. Its run
-on this RTL (``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4
-BUCKET_STAGES=2 OVF_ENTRIES=512``) was started after the default build and
-had not ended when this page was written, so build 2 has no figure here.
+on this RTL is given after the tables. Build 1 is ``make synth
+PROFILE=ipv6 NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 OVF_ENTRIES=512``
+and the default build is ``make synth``.
 
 =========================================  ======================  ======================  ======================  ======================
 Figure                                     Build 1, before         Build 1                 Default, before         Default
@@ -246,6 +246,23 @@ The copy raised the register count of build 1 by 181,275 and its cells by
 26%, and those of the default build by 50,689 registers and 16% of the
 cells. The area of build 1 grew by 5%. The wall times are of a machine whose
 load average stayed near 20.
+
+Build 2 (``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4
+BUCKET_STAGES=2 OVF_ENTRIES=512``) on this RTL misses the clock with ideal
+clocks by 239.6 ps at 69 endpoints (total -4,675.1 ps), and ``make synth``
+fails on it. Every failing endpoint is in the scrubber, from
+``last_grant_r`` to ``out_r``, ``waiting_r`` and ``out_unit_r``, through the
+round-robin pick over the 19 units, a chain of some 25 gates that ends on a
+net of 58 loads. It is the pick written as loops, the form at which attempt
+1 under Scrubber step in `Largest builds`_ also missed and which the
+scrubber taken back out had replaced with a prefix OR. With this same
+scrubber, the two runs of build 2 in the round before had -4.2 ps and
++108.4 ps in the group. No path of the bank fails. The layout estimate
+meets the clock (+6 ps).
+The build has 1,386,547 cells, 281,360 registers and an area of
+1,089,815 um\ :sup:`2`, and the run took 614 s of processor time at a peak
+of 4.0 GB. The scrubber's RTL was not changed in this round, so this path
+has had no attempt on the release RTL.
 
 These checks passed on the RTL of this change:
 
