@@ -257,11 +257,13 @@ net of 58 loads. It is the pick written as loops, the form at which attempt
 1 under Scrubber step in `Largest builds`_ also missed and which the
 scrubber taken back out had replaced with a prefix OR. With this same
 scrubber, the two runs of build 2 in the round before had -4.2 ps and
-+108.4 ps in the group. No path of the bank fails. The layout estimate
-meets the clock (+6 ps).
++108.4 ps in the group. No path of the bank fails, but its worst path, the
+correction into the copy (``slot_word_r`` to ``slot_r`` of entry 182), has
+only +42.3 ps, where the bank group had +296.3 ps in attempt 2 of the round
+before. The layout estimate meets the clock (+6 ps).
 The build has 1,386,547 cells, 281,360 registers and an area of
-1,089,815 um\ :sup:`2`, and the run took 614 s of processor time at a peak
-of 4.0 GB. The scrubber's RTL was not changed in this round, so this path
+1,089,815 um\ :sup:`2`, and the run took 614 s of processor time and
+25 minutes of wall time at a peak of 4.0 GB. The scrubber's RTL was not changed in this round, so this path
 has had no attempt on the release RTL.
 
 These checks passed on the RTL of this change:
