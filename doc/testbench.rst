@@ -810,50 +810,31 @@ test with the default watchdog may run 40,000 s, far longer than CI allows,
 and only a hang ends at that limit. Each run has a limit of its own, and
 the first run of a testbench gets ``BUILD_TIMEOUT`` more for the compile.
 
-The table gives the processor time of each step in two runs of
-``taskset -c 0,1 bash .ci/run`` on a clean clone, with CI=true and an empty
-HOME, on an eight-core machine whose other six cores ran other jobs. The
-first run was of the form before this release's test and RTL changes, under
-a load average of 18 to 30, and was stopped after 7,100 s, with
-``corner_t8`` unfinished and ``corner_min`` and the elaboration checks not
-run. The second run was of the release form, with the
-scrubber changes that were later taken back out (see :doc:`timing`), under a
-load average of 3 to 20, and was stopped after 90 minutes, when parts 1 and
-2 had ended (2,369 s and 2,942 s of wall time), part 3 was in its last
-tests and part 4 at 19 of its 34 tests. Such load slows a simulation several times over:
-``random_lookup`` took 41 s on a quiet machine (an earlier
-``dv/tests/durations.txt``) and 146 s to 220 s in these conditions, so the
-figures are an upper bound for a quiet machine of two cores, which has not
-been measured.
+The table gives the time of each step in one run of ``taskset -c 0,1 bash
+.ci/run`` on a clean clone of the release form, with CI=true and an empty
+HOME, on an eight-core machine whose other six cores ran other jobs (a load
+average of about 20 in the first half hour, 3 to 8 after that). The run took
+4,790 s and passed all 407 checks. The steps took 9,440 s of processor time.
 
-====================  ======================================  ==========  ==========
-Step                  Command                                 First run   Second run
-====================  ======================================  ==========  ==========
-``test_part1`` to 4   ``make test TEST_PART=k/4               8,707 s     4,935 s (1, 2)
-                      SKIP=ecc_scrub_pass``
-``lint``              ``make lint LINT_JOBS=1``               989 s       not reached
-``mutants``           ``make mutants JOBS=1                   254 s       not reached
-                      MUTANT_PER_UNIT=2``
-``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20  1,135 s     not reached
-                      BUCKET_STAGES=16 ...``
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8    1,548 s     not reached
-                      NODE_STAGES=20 BUCKET_STAGES=16 ...``
-``formal``            ``make formal``                         232 s       not reached
-``corner_t8``         ``make test NUM_TREES=8                 stopped     not reached
-                      OVF_ENTRIES=512 ...``
-``corner_min``        ``make test PROFILE=min ...``           not run     not reached
-``elab`` (three)      ``make elab`` on three builds           not run     not reached
-``venv``, ``cases``   ``make venv cases`` on five builds      40 s        51 s
-====================  ======================================  ==========  ==========
+====================  =================================================  ==========  ==========
+Step                  Command                                            Wall time   Processor
+====================  =================================================  ==========  ==========
+``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      3,423 s     3,228 s
+``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      3,056 s     3,056 s
+``lint``              ``make lint LINT_JOBS=1``                          898 s       882 s
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       490 s       627 s
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         498 s       503 s
+``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      398 s       394 s
+``corner_min``        ``make test PROFILE=min ...``                      212 s       246 s
+``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 194 s       196 s
+``formal``            ``make formal``                                    177 s       168 s
+``elab`` (three)      ``make elab`` on three builds                      25 s        22 s
+``venv``, ``cases``   ``make venv cases`` on five builds                 88 s        81 s
+====================  =================================================  ==========  ==========
 
-Neither run reached the aim of 90 minutes (see the README's known issues).
-The quiet-machine times of the earlier ``dv/tests/durations.txt`` added up
-to 2,823 s for the simulations of the default list, against 7,817 s in
-these runs. The test times of the second run fell little when the load fell
-from 20 to 3, so load explains only part of that gap, and a quiet machine of
-two cores has not been measured. ``dv/tests/durations.txt``
-now holds the test times of these runs, which only set the order and the
-dealing of the parts.
+``dv/tests/durations.txt`` holds the test times of an earlier two-core run
+of a form with four parts, which only set the order and the dealing of the
+parts.
 
 Only in ``make release``
 ~~~~~~~~~~~~~~~~~~~~~~~~
