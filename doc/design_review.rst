@@ -5,10 +5,11 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the architecture, and a second reading of both added
 cases 13 to 16. Each row gives the failing case, its
 severity, the fix or the reason for none, and the test or run that covers it.
-A covering test named here is in ``dv/tests/tests.txt``, is a proof of
-``formal/`` or is a make target, and a row says when it runs outside CI. A
-failing one is in the README's known-issues list. Below the table, each
-run outside CI is listed with its last result.
+A covering test named here is a line of ``dv/tests/tests.txt`` (or of
+``dv/tests/tests_full.txt`` for ``make test-full``), a proof of ``formal/``
+or a make target, and a row says when it runs outside CI. A failing one is
+in the README's known-issues list. Below the table, each run outside CI is
+listed with its last result.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +37,7 @@ run outside CI is listed with its last result.
        storage is dispatched while a lookup of ``g`` is in flight), and
        ``top_write`` of ``make formal-top`` (outside CI), which checks the
        same at the RAM pins of ``cla_top`` to a bound of 22 cycles (see
-       :doc:`formal`).
+       the page "Formal proofs").
    * - 2
      - After a ``COMMIT``, an ``ACT_WR`` to an action index that only the old
        generation still reaches lands while old keys are in flight, and an
@@ -54,8 +55,10 @@ run outside CI is listed with its last result.
      - high
      - Only host operations force slots. Scrubs use natural gaps, and a host
        operation displaces a scrub that has not read yet.
-     - ``ecc_scrub_rate`` (top level, keys on every cycle with the
-       scrubber running, no input stall and no result bubble), ``gen_rate``
+     - ``ecc_scrub_rate`` (top level, 200,000 keys on every cycle with the
+       scrubber running, no input stall and no result bubble, in ``make
+       release``) and its short form ``ecc_scrub_rate_short`` (20,000 keys,
+       in CI), ``gen_rate``
        (unit, the same with a scrub always waiting),
        ``scrub_host_race`` (top level, a scrub and a host write to one word
        in both orders), ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit, a
@@ -68,7 +71,8 @@ run outside CI is listed with its last result.
        compares against every field in parallel with the field id selecting
        afterwards, precomputed child addresses, four-cycle bucket stages.
      - ``make synth`` at the slow corner (outside CI), with the tree-level
-       and bucket-stage paths reported by group in :doc:`timing`.
+       and bucket-stage paths reported by group on the page "Synthesis
+       timing".
    * - 5
      - The 32K-rule ACL-style table does not fit the default memories, and
        costs about 68 bytes per rule.
@@ -76,7 +80,7 @@ run outside CI is listed with its last result.
      - Constant level-depth table, a separate leaf SRAM, a fixed match type
        per field for compact slots, push-up in the builder.
      - ``builder_fit`` (builder; both tables fit and bytes per rule are
-       printed, see :doc:`builder`), ``full_acl`` and ``full_fw`` of
+       printed, see the page "Table builder"), ``full_acl`` and ``full_fw`` of
        ``make test-full`` (both tables loaded through the ring into the
        default build and checked against the reference model, outside CI),
        and ``random_lookup_seed41`` and ``builder_update``, which load
@@ -181,7 +185,9 @@ run outside CI is listed with its last result.
      - When a counter scrub waits for the other parity, the key port is held
        for the cycle after a natural gap.
      - ``ecc_scrub_part`` (top level, both copies of a counter pair
-       corrected by the scrubber within a bound, keys in 119 of 120 cycles),
+       corrected by the scrubber within a bound, keys in 119 of 120 cycles,
+       in ``make release``) and its short form ``ecc_scrub_part_early``
+       (copy A of one pair, whose scrub needs the parity hold, in CI),
        ``gen_parity_hold`` and ``ctr_scrub_wait`` (unit), and the scrubber's
        pass at keys in 119 of 120 cycles (``ecc_pass_time``, unit).
 
@@ -189,34 +195,52 @@ Runs outside CI
 ---------------
 
 The rows above name these runs, which ``.ci/run`` leaves out for their time.
-Each was run with ``JOBS=1`` on the RTL as it stood when this table was
-checked, before the overflow bank, bucket unit and RAM wrapper changes of
-this release. ``make synth`` was run again on the release RTL with
-``JOBS=3`` and passed (+46.9 ps with ideal clocks, +22 ps by the layout
-estimate, see :doc:`timing`); the other runs were not repeated.
+``make release`` runs the long scrub tests and ``finding7_fifo`` on the two
+builds of row 7. ``make synth``, ``make test-full`` and ``make formal-top``
+are targets of their own and are not part of ``make release``. The release
+RTL is the one with the overflow bank's correction stage. The other runs
+below are of earlier RTL and were not repeated on it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 64
+   :widths: 30 14 56
 
    * - Run
+     - RTL
      - Result
    * - ``make synth`` (row 4)
-     - Passed in 31 minutes. Setup slack at the slow corner is +9 ps by the
-       layout estimate and +71.7 ps with ideal clocks, with 1,165,767 cells.
-       The three cycles of a tree level have +89.2, +99.0 and +132.7 ps,
-       and those of a bucket stage +243.3, +407.2 and +149.7 ps.
+     - release
+     - Passed on the default build in 48 minutes with ``JOBS=3``. Setup
+       slack at the slow corner is +50 ps by the layout estimate and
+       +82.7 ps with ideal clocks, with 1,355,550 cells. The three cycles of
+       a tree level have +105.6, +128.6 and +284.9 ps, and those of a bucket
+       stage +231.5, +446.4 and +151.0 ps. Build 1 of the largest build's
+       paths passes (+24.6 ps), and build 2 misses by 239.6 ps in the
+       scrubber, which the README lists as a known issue.
+   * - ``make release``, ``ecc_scrub_rate`` (row 3)
+     - release
+     - Passed in 986 s: 200,000 keys on every cycle with the scrubber
+       running, no input stall and no result bubble.
+   * - ``make release``, ``ecc_scrub_part`` (row 16)
+     - release
+     - Passed in 943 s: the two copies of counter pair 0x600 were corrected
+       after 184,630 and 1,167,475 cycles, within their bounds of 217,216
+       and 1,265,792.
    * - ``make test-full`` (row 5)
+     - earlier
      - Passed in 83 minutes, the case builds included. ``full_acl`` placed
        32,768 rules and ``full_fw`` 16,384 (245 in the overflow bank). Each
        checked 30,000 results against the model with no mismatch, and the
        counter sums after the load keys and after the updates.
    * - ``make formal-top`` (row 1)
-     - Passed in 28 minutes: ``top_order`` to 40 cycles and ``top_write`` to
-       22 cycles, both bounded, and their SVA forms in five top-level tests
-       of the same build.
+     - earlier
+     - Passed in 28 minutes with ``JOBS=1``: ``top_order`` to 40 cycles and
+       ``top_write`` to 22 cycles, both bounded, and their SVA forms in five
+       top-level tests of the same build.
    * - ``make test BUCKET_STAGES=7 TESTS=finding7_fifo`` (row 7)
+     - earlier
      - Passed: latency 63, FIFO depth 128, 30,000 keys on every cycle with
        no input stall and no result bubble.
    * - ``make test BUCKET_STAGES=4 TESTS=finding7_fifo`` (row 7)
+     - earlier
      - Passed: latency 60, FIFO depth 64, the same figures.
