@@ -197,10 +197,15 @@ module cla_ovf_entry
   a_candidate_seen :
   assert property (@(posedge i_clk) candidate |-> seen);
 
+  // A two-state simulator starts the word and its copy from unrelated
+  // values, so the check waits for the first edge to load the copy
+  logic copy_loaded = 1'b0;
+  always_ff @(posedge i_clk) copy_loaded <= 1'b1;
+
   // The copy is the correction of the stored word, unless the word changed
   // between edges (an upset), which the copy shows only after the next edge
   a_copy_current :
-  assert property (@(posedge i_clk) !$isunknown(
+  assert property (@(posedge i_clk) copy_loaded && !$isunknown(
       slot_word_r
   ) && (slot_word_r == $past(
       slot_word_r
