@@ -620,17 +620,17 @@ module cla_bkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid |-> clear_done_r);
 
   a_clear_done_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_done_r |=> clear_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && clear_done_r |=> clear_done_r);
 
   a_ret_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ret_valid |=> !o_ret_valid);
 
   a_writeback_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_writeback |-> !acc_writeback_r);
 
   a_cancel_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      acc_cancel |=> o_ret_valid && o_ret.cancelled);
+      i_rst_n && acc_cancel |=> o_ret_valid && o_ret.cancelled);
 
   a_best_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in.valid |-> ##(bkt_lat(

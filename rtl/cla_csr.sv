@@ -641,13 +641,13 @@ module cla_csr
 
   a_bvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
+      i_rst_n && o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
       o_csr_bresp
   ));
 
   a_rvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
+      i_rst_n && o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
       o_csr_rdata
   ));
 
@@ -656,10 +656,10 @@ module cla_csr
       o_irq == ((int_status_r & int_enable_r) != '0));
 
   a_write_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |=> ##1 o_csr_bvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && write |=> ##1 o_csr_bvalid);
 
   a_read_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read |=> ##1 o_csr_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && read |=> ##1 o_csr_rvalid);
 `endif
 
 endmodule

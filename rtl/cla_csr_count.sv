@@ -85,7 +85,7 @@ module cla_csr_count #(
       carry |-> step_r == step_now && full_r == &count_r[COUNT_W-1:LOW_W]);
 
   a_saturated_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &count_r && !i_clear |=> &count_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && &count_r && !i_clear |=> &count_r);
 `endif
 
 endmodule

@@ -269,7 +269,7 @@ module cla_csr_events
   for (genvar c = 0; c < WIDE_COUNTS; c++) begin : g_check_wide
     a_wide_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !g_wide_count[c].clear |=>
+        i_rst_n && !g_wide_count[c].clear |=>
         wide_count_r[c] == $past(
         wide_count_r[c]
     ) + (2 * COUNT_W)'($past(
@@ -278,13 +278,13 @@ module cla_csr_events
 
     a_wide_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_wide_count[c].clear |=> wide_count_r[c] == (2 * COUNT_W)'($past(
+        i_rst_n && g_wide_count[c].clear |=> wide_count_r[c] == (2 * COUNT_W)'($past(
         wide_event[c]
     )));
 
     a_wide_latch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_wide_count[c].latch |=> wide_high_r[c] == $past(
+        i_rst_n && g_wide_count[c].latch |=> wide_high_r[c] == $past(
         wide_count_r[c][2*COUNT_W-1:COUNT_W]
     ));
   end

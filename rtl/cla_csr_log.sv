@@ -170,7 +170,7 @@ module cla_csr_log
 
   // The oldest entry stays until it is read
   a_entry_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_valid && !i_pop |=> o_valid && $stable(
       o_entry
   ));
 
@@ -201,13 +201,13 @@ module cla_csr_log
 
   a_res_held_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_held_r && from != FROM_RES_HELD |=> res_held_r && $stable(
+      i_rst_n && res_held_r && from != FROM_RES_HELD |=> res_held_r && $stable(
       res_held_entry_r
   ));
 
   a_scrub_held_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scrub_held_r && from != FROM_SCRUB_HELD |=> scrub_held_r && $stable(
+      i_rst_n && scrub_held_r && from != FROM_SCRUB_HELD |=> scrub_held_r && $stable(
       scrub_held_entry_r
   ));
 
@@ -254,7 +254,7 @@ module cla_csr_log
 
   // OVERFLOW follows every drop and rises only on one
   a_overflow_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |=> o_overflow);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_drop |=> o_overflow);
 
   a_overflow_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checked_r && $rose(
@@ -263,7 +263,7 @@ module cla_csr_log
 
   a_overflow_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear_overflow && !o_drop |=> !o_overflow);
+      i_rst_n && i_clear_overflow && !o_drop |=> !o_overflow);
 `endif
 
 endmodule

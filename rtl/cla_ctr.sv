@@ -770,7 +770,7 @@ module cla_ctr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_lk_valid);
 
   a_ret_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ret_valid |=> !o_ret_valid);
 
   a_ret_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |-> acc_busy_r);

@@ -564,7 +564,7 @@ module cla_gen
 
   a_scrub_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_scrub_valid && !o_scrub_ready |=> i_scrub_valid && $stable(
+      i_rst_n && i_scrub_valid && !o_scrub_ready |=> i_scrub_valid && $stable(
       i_scrub_op
   ));
 
@@ -604,7 +604,7 @@ module cla_gen
   // The held slot has the parity of the copy the scrub waits for
   a_parity_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      parity_hold |=> !ready_r && parity_r == $past(
+      i_rst_n && parity_hold |=> !ready_r && parity_r == $past(
       i_ctr_scrub_copy
   ));
 

@@ -646,7 +646,7 @@ module cla_ovf
     // A host write of visibility touches its own generation only
     a_vis_own_gen :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        acc_load && op_writes |=> {|enable_vis_1, |enable_vis_0} == (
+        i_rst_n && acc_load && op_writes |=> {|enable_vis_1, |enable_vis_0} == (
         $past(
         i_acc_op.write_b
     ) ? 2'b01 << $past(
@@ -666,7 +666,7 @@ module cla_ovf
 
     a_cancel_returns :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r == ACC_READ && scrub_r && i_acc_cancel |=> o_ret_valid && o_ret.cancelled);
+        i_rst_n && state_r == ACC_READ && scrub_r && i_acc_cancel |=> o_ret_valid && o_ret.cancelled);
 `endif
 
   end else begin : g_empty
@@ -767,16 +767,16 @@ module cla_ovf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |-> !o_acc_ready);
 
   a_ret_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ret_valid |=> !o_ret_valid);
 
   a_ready_after_ret :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> o_acc_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ret_valid |=> o_acc_ready);
 
   a_no_lookup_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> clear_done_r);
 
   a_clear_done_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_done_r |=> clear_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && clear_done_r |=> clear_done_r);
 
   a_best_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(LATENCY) o_best.valid);

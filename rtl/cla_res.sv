@@ -540,7 +540,7 @@ module cla_res
 
   a_res_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_tvalid && !i_res_tready |=> o_res_tvalid && $stable(
+      i_rst_n && o_res_tvalid && !i_res_tready |=> o_res_tvalid && $stable(
       o_res_tdata
   ));
 `endif

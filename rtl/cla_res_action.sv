@@ -298,7 +298,7 @@ module cla_res_action
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_pending_r |-> clear_done_r);
 
   a_ret_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ret_valid |=> !o_ret_valid);
 
   a_ret_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |-> acc_busy_r);

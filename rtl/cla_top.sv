@@ -626,7 +626,7 @@ module cla_top
 
   a_res_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_tvalid && !i_res_tready |=> o_res_tvalid && $stable(
+      i_rst_n && o_res_tvalid && !i_res_tready |=> o_res_tvalid && $stable(
       o_res_tdata
   ));
 

@@ -613,16 +613,16 @@ module cla_tree
 
   a_cancel_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      acc_cancel |=> o_ret_valid && o_ret.cancelled);
+      i_rst_n && acc_cancel |=> o_ret_valid && o_ret.cancelled);
 
   a_no_lookup_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !i_valid);
 
   a_ret_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid |=> !o_ret_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ret_valid |=> !o_ret_valid);
 
   a_clear_done_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear_done |=> o_clear_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_clear_done |=> o_clear_done);
 `endif
 
 endmodule

@@ -500,7 +500,7 @@ module cla_upd_cpl
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_valid_r && !i_axi_awready |=> aw_valid_r && $stable(
+      i_rst_n && aw_valid_r && !i_axi_awready |=> aw_valid_r && $stable(
       aw_addr_r
   ) && $stable(
       aw_len_r
@@ -508,7 +508,7 @@ module cla_upd_cpl
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_valid_r && !i_axi_wready |=> w_valid_r && $stable(
+      i_rst_n && w_valid_r && !i_axi_wready |=> w_valid_r && $stable(
       o_axi_wdata
   ) && $stable(
       o_axi_wlast

@@ -440,7 +440,7 @@ module cla_upd_exec
 
   a_op_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_op_valid && !i_op_ready |=> o_op_valid && $stable(
+      i_rst_n && o_op_valid && !i_op_ready |=> o_op_valid && $stable(
       o_op
   ));
 
@@ -453,7 +453,7 @@ module cla_upd_exec
   // cla_gen shows C switched once the last pending COMMIT is done
   a_gen_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commits_r == PENDING_W'(1) && i_commit_done && !issue_commit |=> i_gen == gen_track_r);
+      i_rst_n && commits_r == PENDING_W'(1) && i_commit_done && !issue_commit |=> i_gen == gen_track_r);
 
   // The page after a readback block is added up in the check step, so the
   // completion queue only stores it

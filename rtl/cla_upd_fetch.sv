@@ -278,7 +278,7 @@ module cla_upd_fetch
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ar_valid_r && !i_axi_arready |=> ar_valid_r && $stable(
+      i_rst_n && ar_valid_r && !i_axi_arready |=> ar_valid_r && $stable(
       ar_addr_r
   ));
 
