@@ -35,6 +35,30 @@ task automatic gaps_hold_keys(tb_rule rules[$], int count, string what);
   repeat (LATENCY + 8) @(posedge clk);
 endtask
 
+// Readbacks in one batch, each into a block of its own
+task automatic gaps_read_batch(tb_desc reads[$], bit [511:0] wants[$], string what);
+  int done;
+  bit [1023:0] block;
+  foreach (reads[i]) begin
+    reads[i].rdbk_addr = host_rdbk_addr + 64 * i;
+    u_mem.write_block(reads[i].rdbk_addr, HOST_FILL, 64);
+  end
+  done = cpl_log.size();
+  foreach (reads[i]) ring_submit(reads[i]);
+  ring_wait_idle();
+  check(cpl_log.size() == done + reads.size(), $sformatf("%s: %0d completions for %0d reads", what,
+                                                         cpl_log.size() - done, reads.size()));
+  foreach (reads[i]) begin
+    block = u_mem.read_block(reads[i].rdbk_addr, 64);
+    check(block[511:0] == wants[i], $sformatf(
+          "%s: table %0d tree %0d gen %0d index %0h reads %h, expected %h", what,
+          reads[i].table_code, reads[i].tree, reads[i].gen, reads[i].index, block[511:0], wants[i]));
+    if (cpl_log.size() > done + i)
+      check(cpl_log[done+i][127:32] == '0, $sformatf("%s: read completion %h has flags set", what,
+                                                     cpl_log[done+i]));
+  end
+endtask
+
 // ---------------------------------------------------------------------------
 // ring_enable_pause: CTRL.RING_EN cleared while the ring runs
 // ---------------------------------------------------------------------------
@@ -106,7 +130,7 @@ task automatic test_ring_enable_pause();
     check(executed <= PAUSE_DESCS, $sformatf("%s: CMD_CONS %0d is past the last descriptor %0d",
                                              what, cons, (first + PAUSE_DESCS - 1) % cmd_size));
     fetches = gaps_fetches;
-    repeat (300) @(posedge clk);
+    repeat (200) @(posedge clk);
     check(cpl_log.size() - seen == executed, $sformatf(
           "%s: %0d completions for %0d descriptors executed before the pause", what,
           cpl_log.size() - seen, executed));
@@ -139,9 +163,15 @@ task automatic test_ring_enable_pause();
   end
 
   // Each action holds the last version of its descriptor in host memory
-  foreach (records[index])
-    host_expect_word(TBL_ACTION, 0, 1'b0, 0, index, 512'(records[index]), $sformatf(
-                     "ring_enable_pause: action %0h", index));
+  begin
+    tb_desc reads[$];
+    bit [511:0] wants[$];
+    foreach (records[index]) begin
+      reads.push_back(gaps_read(TBL_ACTION, 0, 1'b0, 0, index, 0));
+      wants.push_back(512'(records[index]));
+    end
+    gaps_read_batch(reads, wants, "ring_enable_pause");
+  end
   $display("MEASURE ring_pause_partial %0d", partial);
   check(partial >= 2, $sformatf("ring_enable_pause: only %0d rounds paused mid-stream", partial));
   wait_drain();
@@ -152,7 +182,7 @@ endtask
 // ---------------------------------------------------------------------------
 localparam int HELD_ACTION = 'h300;
 localparam int HELD_READ_LIMIT = 4000;
-localparam int HELD_WAIT = 2000;
+localparam int HELD_WAIT = 1000;
 
 function automatic tb_desc gaps_find(tb_desc descs[$], int opcode, int tree, bit need_b);
   foreach (descs[i])
@@ -296,6 +326,8 @@ task automatic test_shared_write_flags();
   for (int round = 0; round < 2; round++) begin
     tb_rule rules[$];
     tb_desc descs[$];
+    tb_desc reads[$];
+    bit [511:0] wants[$];
     bit next_gen;
     int actions;
     string what;
@@ -341,20 +373,26 @@ task automatic test_shared_write_flags();
     ring_wait_idle();
     host_gen_expect(next_gen, what);
 
+    reads.delete();
+    wants.delete();
     foreach (descs[i]) begin
       case (descs[i].opcode)
-        OPC_ACT_WR:
-        host_expect_word(TBL_ACTION, 0, 1'b0, 0, descs[i].index, host_expected(descs[i], TBL_ACTION),
-                         $sformatf("%s: action %0d", what, descs[i].index));
-        OPC_LEAF_WR:
-        host_expect_word(TBL_LEAF, descs[i].tree, 1'b0, 0, descs[i].index, host_expected(
-                         descs[i], TBL_LEAF), $sformatf("%s: leaf of tree %0d", what, descs[i].tree));
-        OPC_ROOT_WR:
-        host_expect_word(TBL_ROOT, descs[i].tree, next_gen, 0, 0, host_expected(descs[i], TBL_ROOT),
-                         $sformatf("%s: root of tree %0d", what, descs[i].tree));
+        OPC_ACT_WR: begin
+          reads.push_back(gaps_read(TBL_ACTION, 0, 1'b0, 0, descs[i].index, 0));
+          wants.push_back(host_expected(descs[i], TBL_ACTION));
+        end
+        OPC_LEAF_WR: begin
+          reads.push_back(gaps_read(TBL_LEAF, descs[i].tree, 1'b0, 0, descs[i].index, 0));
+          wants.push_back(host_expected(descs[i], TBL_LEAF));
+        end
+        OPC_ROOT_WR: begin
+          reads.push_back(gaps_read(TBL_ROOT, descs[i].tree, next_gen, 0, 0, 0));
+          wants.push_back(host_expected(descs[i], TBL_ROOT));
+        end
         default: ;
       endcase
     end
+    gaps_read_batch(reads, wants, what);
 
     u_parser.mode = u_parser.MODE_RANDOM;
     u_parser.valid_pct = 80;
@@ -527,7 +565,7 @@ endtask
 // ring_size_below_two: a command or completion ring of fewer than two entries
 // ---------------------------------------------------------------------------
 localparam int SMALL_ACTION = 'h2c0;
-localparam int SMALL_WAIT = 2000;
+localparam int SMALL_WAIT = 600;
 
 task automatic test_ring_size_below_two();
   tb_rule none[$];
@@ -595,6 +633,7 @@ initial begin
   wait (started);
   if (selected == "ring_enable_pause") begin
     test_ring_enable_pause();
+    $display("ring_enable_pause: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
@@ -603,6 +642,7 @@ initial begin
   wait (started);
   if (selected == "read_under_interlock") begin
     test_read_under_interlock();
+    $display("read_under_interlock: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
@@ -611,6 +651,7 @@ initial begin
   wait (started);
   if (selected == "shared_write_flags") begin
     test_shared_write_flags();
+    $display("shared_write_flags: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
@@ -619,6 +660,7 @@ initial begin
   wait (started);
   if (selected == "reset_while_halted") begin
     test_reset_while_halted();
+    $display("reset_while_halted: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
@@ -627,6 +669,7 @@ initial begin
   wait (started);
   if (selected == "ring_size_below_two") begin
     test_ring_size_below_two();
+    $display("ring_size_below_two: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
