@@ -541,7 +541,12 @@ task automatic test_reset_while_halted();
   csr_read(CSR_STATUS, status);
   check(!status[0], $sformatf("reset_while_halted: STATUS %h, read %0d cycles after the reset",
                               status, tb_env::cycle - reset_release_cycle));
-  wait_clear_done();
+  do begin
+    repeat (16) @(posedge clk);
+    csr_read(CSR_STATUS, status);
+  end while (!status[0] && tb_env::cycle - reset_release_cycle < 4 * CLEAR_CYCLES + 32768);
+  check(status[0], "reset_while_halted: STATUS.CLEAR_DONE not set after the reset");
+  $display("MEASURE memory_clear_cycles %0d", tb_env::cycle - reset_release_cycle);
   csr_expect(CSR_INT_STATUS, '1, 32'h20, "reset_while_halted: INT_STATUS after the clear");
   csr_expect(CSR_STATUS, '1, 32'h1, "reset_while_halted: STATUS after the clear");
   check(irq === 1'b0, "reset_while_halted: o_irq high after the clear");
