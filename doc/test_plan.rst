@@ -1024,3 +1024,140 @@ DA and DP in a four-level tree whose leaves need two slots, with thirteen
 keys worked out by hand. The rules of every case keep all their fields, so
 the same files also run on ipv4 and ipv6 builds with two stages.
 ``counters`` is the same case in both folders.
+
+Ring control, reads under the interlock and reset state
+--------------------------------------------------------
+
+A pass over the interface specification, rule by rule against the tests
+above, found a few rules that a user sees at the ports and registers and
+that no test checked at the top level. The five tests in
+``dv/tb/cla_tests_gaps.sv`` check those whose fault would lose or repeat a
+host command, hang the ring or leave stale state behind. Each one compares
+every result and completion with the reference model like the other
+top-level tests, and takes its sizes from the build parameters.
+
+=========================  ==================================================
+Test                       What it checks
+=========================  ==================================================
+``ring_enable_pause``      Six rounds of 20 descriptors (action writes, two
+                           ``COMMIT``\ s and a read-and-clear of the miss
+                           counter) under keys and a stalling consumer. A
+                           random 0 to ``40r + 20`` cycles after the doorbell
+                           of round ``r``, ``CTRL.RING_EN`` is cleared. Once
+                           ``STATUS.BUSY`` is clear, the completions seen must
+                           equal the descriptors between the round's first
+                           one and ``CMD_CONS``, and for 200 cycles no
+                           descriptor is read and ``CMD_CONS`` stays. Every
+                           action write past ``CMD_CONS`` is then rewritten
+                           in host memory with a new record and the ring
+                           enabled again. All 20 completions must come once
+                           and in order, ``GEN`` must show each ``COMMIT``
+                           once, and a readback of every action must show
+                           the version that was in host memory when it
+                           executed. It fails unless two rounds stopped
+                           with part of the round executed.
+``read_under_interlock``   A quarter of the result FIFO in keys of
+                           generation 1 held at the result port, then a
+                           ``COMMIT``, so that ``LIVE[N]`` is above zero.
+                           ``TBL_RD`` of an action, a leaf, both roots, a
+                           visibility word and a slot, a counter copy and a
+                           ``CTR_RD`` must complete within 4,000 cycles
+                           while the keys stay held, with the data last
+                           written. An ``ACT_WR`` and a ``TBL_RD`` of the same
+                           word behind it must not complete for 1,000
+                           cycles, and after the release the read must return
+                           the new record.
+``shared_write_flags``     Two flat forests, one per generation, whose
+                           ``ACT_WR`` descriptors carry every combination of
+                           ``write_a`` and ``write_b``, whose ``LEAF_WR``
+                           carry no ``write_a``, whose ``ROOT_WR`` carry no
+                           ``write_b``, and whose shared writes are tagged
+                           with ``C``. Every one must complete with ``OK``,
+                           read back as written and steer the lookups.
+``reset_while_halted``     A reset while the ring is halted on a failed
+                           completion write of a ``COMMIT`` (so ``SAVED_CPL``
+                           holds it), with ``GEN`` at 1, keys held in the
+                           FIFO, log entries, counts, ``ECC_INJECT`` armed,
+                           ``o_irq`` high and every writable register away
+                           from its reset value. Before the memory clear ends,
+                           every register of the map must read its reset
+                           value and ``o_irq`` must be low. After the clear
+                           ``INT_STATUS`` must hold ``CLEAR_DONE`` alone, and
+                           a new ring must run Table 1 of the endpoint-cutting
+                           paper with no completion from before the reset.
+``ring_size_below_two``    ``CMD_SIZE`` of 0 and 1, and ``CPL_SIZE`` of 0 and
+                           1, each with a descriptor rung and the ring
+                           enabled for 600 cycles. No descriptor may be read,
+                           ``CMD_CONS`` and ``CPL_PROD`` must stay at 0, the
+                           ring must not halt and the completion ring must
+                           stay unwritten. The same descriptor then runs on a
+                           ring of 64 entries.
+=========================  ==================================================
+
+Two of these read the specification where it is brief. The section
+"Errors and halts" says what clearing ``RING_EN`` discards but not where
+``CMD_CONS`` then stands, so ``ring_enable_pause`` takes it, as for a halt,
+as the first descriptor not executed. The register section sets ``BUSY``
+while work is held or the ring runs with ``CMD_CONS`` not equal to
+``CMD_PROD``, and a disabled ring does not run, so the test expects ``BUSY``
+clear once the work handed to the tables has finished.
+
+To see that the checks can fail, each test was run once on the ``min``
+corner build with its own stimulus changed: the model not told of the
+action writes without ``write_a``, the rewrites left out of host memory,
+the consumer not held, no reset, and a command ring of two entries. All five
+failed on the check written for the case.
+
+The tests passed on three builds, each in one run of ``make test
+TESTS="<the five tests>" JOBS=1`` with the build's parameters on the command
+line. The cycles are those of the whole run, of which the memory clear
+after reset (two in ``reset_while_halted``) is the larger part: 8,192
+cycles on the first two builds and 24,576 on the ``min`` corner build, whose
+one tree of two stages has 24,576 buckets. The times are wall times on a
+machine with a load average of 12 to 20 on eight cores, and the first test
+of each run includes the compile of the testbench.
+
+===========================  ======================  ======================  ======================
+Test                         Default build           ``NUM_TREES=1``         ``PROFILE=min``
+                                                     ``NODE_STAGES=20``      ``NUM_TREES=1``
+                                                     ``BUCKET_STAGES=16``    ``NODE_STAGES=4``
+                                                                             ``BUCKET_STAGES=2``
+                                                                             ``OVF_ENTRIES=8``
+===========================  ======================  ======================  ======================
+``ring_enable_pause``        17,419 cycles, 135 s    17,266 cycles, 62 s     33,477 cycles, 31 s
+``read_under_interlock``     11,651 cycles, 91 s     11,401 cycles, 34 s     27,310 cycles, 19 s
+``shared_write_flags``       11,327 cycles, 91 s     11,005 cycles, 34 s     26,898 cycles, 19 s
+``reset_while_halted``       19,933 cycles, 78 s     20,093 cycles, 45 s     52,807 cycles, 36 s
+``ring_size_below_two``      11,367 cycles, 66 s     11,431 cycles, 42 s     27,655 cycles, 20 s
+===========================  ======================  ======================  ======================
+
+``ring_enable_pause`` stopped mid-round in 5, 5 and 4 of its six rounds
+(``MEASURE ring_pause_partial``). On the default build none of the tests
+stays under 30 s of wall time on a machine this loaded. Run alone at a load
+average of 15 to 17, compile included, ``ring_size_below_two`` took 92 s and
+``four_rule`` 123 s.
+
+``reset_while_halted`` polls ``STATUS`` every 16 cycles after the reset and
+prints ``MEASURE memory_clear_cycles``, the first poll that saw
+``CLEAR_DONE``. It printed 8,202 on the default build and 24,579 on the
+``min`` corner build (``make test TESTS=reset_while_halted`` with each
+build's parameters). Section "Reset and memory clear" of the interface
+specification gives 8,192 cycles plus a few. The clear evidently runs one
+word per cycle through the deepest memory, which on that build is a bucket
+stage of 24,576 words, so the text holds only for builds of at most 8,192
+buckets. No check is made of the figure, because the text gives no bound for
+"a few".
+
+Rules of the specification that still have no test at the top level or in
+a unit testbench:
+
+* ``STATUS.HALT_CODE`` keeps the first cause of a halt while a later error
+  of the same halt is logged, and only the first AXI error of a halt is
+  logged (sections "Errors and halts" and "Error log").
+* A kept completion keeps the ring address it was given, so a change of
+  ``CPL_BASE`` during the halt does not move it ("Errors and halts").
+* A ``DEFAULT_ACTION`` or ``FAIL_ACTION`` write takes effect within two
+  cycles with keys in flight ("Concurrent requests"). The tests write both
+  before they send keys.
+* A CSR read of a word that is not aligned answers ``SLVERR``
+  ("CSR port"). ``regs_strobes`` checks unaligned writes only.
