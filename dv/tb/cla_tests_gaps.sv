@@ -472,7 +472,7 @@ task automatic gaps_expect_reset_values(string what);
   check_build_registers();
 endtask
 
-task automatic test_reset_while_halted();
+task automatic test_reset_while_halted(int reset_cycles);
   tb_rule rules[$];
   tb_desc descs[$];
   tb_rule four[$];
@@ -533,10 +533,19 @@ task automatic test_reset_while_halted();
   check(value != 0, "reset_while_halted: no lookups counted before the reset");
   check(irq === 1'b1, "reset_while_halted: o_irq low before the reset");
 
-  // Every register reads its reset value before the memory clear ends
-  apply_reset($urandom_range(8, 1));
+  // The completion poller stops first, because a CSR read cut short by a
+  // reset of one cycle would return after the reset as a failed read.
+  cpl_hold = 1'b1;
+  repeat (4 * poll_interval) @(posedge clk);
+
+  // Every register reads its reset value before the memory clear ends.
+  // apply_reset returns at the last reset edge, so o_irq is looked at after it.
+  apply_reset(reset_cycles);
+  cpl_hold = 1'b0;
   u_consumer.hold = 1'b0;
-  check(irq === 1'b0, "reset_while_halted: o_irq high after the reset");
+  @(negedge clk);
+  check(irq === 1'b0, $sformatf("reset_while_halted: o_irq high after a reset of %0d cycles",
+                                reset_cycles));
   gaps_expect_reset_values("reset_while_halted: after the reset");
   csr_read(CSR_STATUS, status);
   check(!status[0], $sformatf("reset_while_halted: STATUS %h, read %0d cycles after the reset",
@@ -628,7 +637,7 @@ endtask
 function automatic bit gaps_test_known(string name);
   case (name)
     "ring_enable_pause", "read_under_interlock", "shared_write_flags", "reset_while_halted",
-        "ring_size_below_two":
+        "reset_one_cycle", "ring_size_below_two":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -664,8 +673,17 @@ end
 initial begin
   wait (started);
   if (selected == "reset_while_halted") begin
-    test_reset_while_halted();
+    test_reset_while_halted($urandom_range(8, 2));
     $display("reset_while_halted: %0d cycles", tb_env::cycle);
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "reset_one_cycle") begin
+    test_reset_while_halted(1);
+    $display("reset_one_cycle: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
