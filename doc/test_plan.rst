@@ -1155,7 +1155,11 @@ then drew resets of 1 to 8 cycles. ``ecc_scrub_reset`` draws resets of 1 to
 8 cycles too and would meet the same assertions on a seed that draws one.
 
 ``ring_enable_pause`` stopped mid-round in 5, 5 and 4 of its six rounds
-(``MEASURE ring_pause_partial``). On the default build none of the tests
+(``MEASURE ring_pause_partial``). Seeds 201 and 202 of each test, from a
+list of their own (``make test TEST_LIST=<list>``), passed on the default
+build, with seed 201 alone for ``reset_while_halted``. On the ``min`` corner
+build the same seeds passed but seed 201 of ``reset_while_halted``, which
+drew the reset of one cycle described above. On the default build none of the tests
 stays under 30 s of wall time on a machine this loaded. Run alone at a load
 average of 15 to 17, compile included, ``ring_size_below_two`` took 92 s and
 ``four_rule`` 123 s.
