@@ -14,8 +14,8 @@ the per-generation fields let a change be written in the background and
 switched on by one ``COMMIT``.
 
 This page explains the design to a new colleague. The port-level behaviour is
-in :doc:`interface`, the SECDED code in :doc:`ecc`, and the review findings in
-:doc:`design_review`.
+in the page "Coloane-ACL interface specification", the SECDED code in "Error
+correction code", and the review findings in "Design review".
 
 Block diagram
 -------------
@@ -43,23 +43,49 @@ Lookup pipeline
 
 Counting from the cycle a key is accepted at the port:
 
-=====================================================  ===========  =================
-Step                                                   Default      20 levels,
-                                                       build        16 stages
-=====================================================  ===========  =================
-Input register, profile, field extract (``cla_key``)   3            3
-Generation stamp (``cla_gen``)                         1            1
-Root select (``cla_tree``)                             1            1
-Node levels, three cycles each                         36           60
-Leaf read and correction                               2            2
-Bucket stages, one cycle apart, four cycles each       11           19
-Resolve across trees and the bank (``cla_res``)        2            2
-Action read and correction                             2            2
-Counter read, correction and add (``cla_ctr``)         4            4
-Result FIFO and output register                        2            2
-Total (``LATENCY = 3 * NODE_STAGES + BUCKET_STAGES     64           96
-+ 20``), against the limits of 80 and 125
-=====================================================  ===========  =================
+.. list-table::
+   :header-rows: 1
+   :widths: 53 11 17
+
+   * - Step
+     - Default
+       build
+     - 20 levels,
+       16 stages
+   * - Input register, profile, field extract (``cla_key``)
+     - 3
+     - 3
+   * - Generation stamp (``cla_gen``)
+     - 1
+     - 1
+   * - Root select (``cla_tree``)
+     - 1
+     - 1
+   * - Node levels, three cycles each
+     - 36
+     - 60
+   * - Leaf read and correction
+     - 2
+     - 2
+   * - Bucket stages, one cycle apart, four cycles each
+     - 11
+     - 19
+   * - Resolve across trees and the bank (``cla_res``)
+     - 2
+     - 2
+   * - Action read and correction
+     - 2
+     - 2
+   * - Counter read, correction and add (``cla_ctr``)
+     - 4
+     - 4
+   * - Result FIFO and output register
+     - 2
+     - 2
+   * - Total (``LATENCY = 3 * NODE_STAGES + BUCKET_STAGES
+       + 20``), against the limits of 80 and 125
+     - 64
+     - 96
 
 The plan counted 63 cycles for the default build. The root select has its
 own cycle here so that level 0 reads its SRAM straight from a register, and
@@ -161,7 +187,7 @@ add stage) covers every distance. The add is split: the low halves are added
 next to the high halves plus one, and the carry picks in the next cycle, so
 correction and a 48-bit add never sit in one cycle. Host reads, readbacks
 and scrubs ride the same pipe in slots without a lookup. A Murphi model of the
-pipeline checks it cycle by cycle (:doc:`ctr_model`).
+pipeline checks it cycle by cycle (see the page "Counter pipeline model").
 
 Scrubber
 ~~~~~~~~
@@ -216,7 +242,7 @@ results held by backpressure still count. Every table write waits until the
 other generation ``N`` has no key in flight. ``COMMIT`` waits until every
 earlier table operation has been applied and then flips ``C`` between two
 key slots. A counter read does not hold it back (see below). The generation protocol was model-checked before the RTL was written
-(:doc:`gen_model`).
+(see the page "Generation protocol model").
 
 Every table unit (each tree, each bucket unit, the action table, the
 counters and the overflow bank) has one access register. ``cla_gen`` issues
@@ -252,7 +278,7 @@ Departures from the plan
   responses arrive, and a halt discards every prefetched descriptor. The
   plan's "resume after that descriptor" ran a ``COMMIT`` twice when a later
   descriptor had already executed, and restarting "at the next descriptor"
-  skipped a failed write (:doc:`design_review`, rows 13 and 14).
+  skipped a failed write ("Design review", rows 13 and 14).
 * Overflow entries carry SECDED check bits (row 15), and a counter scrub
   waiting for the other parity holds the key port for one cycle after a
   natural gap (row 16).
@@ -266,10 +292,10 @@ Departures from the plan
   counter read on a side path. Ring order across units then holds without a
   reorder buffer for completions, and a ``COMMIT`` only has to wait for that
   one table operation. The write-rate target is met this way
-  (:doc:`test_plan_host`).
+  (see the page "Command-engine tests").
 * Root select has a cycle of its own (see the pipeline table). The first walk
   of each root is decoded when the root register is written, so that cycle
   only selects.
 * The register block answers a request one cycle after it accepts it, and the
   engine computes ring addresses ahead of use; both were needed for timing
-  (:doc:`timing`).
+  (see the page "Synthesis timing").
