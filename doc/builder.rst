@@ -205,7 +205,8 @@ of two regions (the lower or upper half of every level, of the leaves, of the
 buckets, of the action records and of the bank), so one generation can be
 rebuilt while the other runs. A region build also hides, in its own
 generation, the bank entries that an earlier build left visible there.
-:doc:`text_form` gives the syntax and the generation tags.
+The page "Descriptor text form and case files" gives the syntax and the
+generation tags.
 
 Incremental updates
 -------------------
@@ -301,7 +302,7 @@ at or just beside a rule's edge, and for an update half of them aim at the
 rules that were inserted or deleted.
 
 ``dv/builder/test_builder.py`` checks hand-computed words (the SECDED example
-of :doc:`ecc`, a slot, node, base, leaf, root and descriptor header of the
+of "Error correction code", a slot, node, base, leaf, root and descriptor header of the
 four-rule table), the text form and rule file round trips, the three example
 packets of the four-rule table, the walker against the linear search for
 every layout and for builds with 1 and 8 trees, 4 and 20 levels and 2 and 16
