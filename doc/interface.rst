@@ -391,7 +391,7 @@ Table words
 
 Every table word in SRAM carries SECDED check bits, added by the block when
 it writes the word and checked on every read. The host sends and receives
-data bits only. The code is described in :doc:`ecc`. Bit 0 of every word
+data bits only. The code is described in "Error correction code". Bit 0 of every word
 below is its least significant bit, and fields are listed from bit 0 up.
 
 Node content (``NODE``, shared by both generations, ``27 + 3*FIELD_MAX_W``
@@ -1017,56 +1017,79 @@ content.
 Concurrent requests
 -------------------
 
-============================================  ================================================
-Requests that meet                            Outcome
-============================================  ================================================
-Host write and lookup on one word             The write lands in a cycle where the SRAM has no
-                                              lookup, and only while the other generation has
-                                              no key in flight. A lookup of the current
-                                              generation may see the old or the new word of a
-                                              shared table; the host keeps such words out of
-                                              the current generation's reach.
-Write and ``COMMIT``                          In ring order. ``COMMIT`` waits for every earlier
-                                              write to land, and later writes wait for the
-                                              ``COMMIT`` and then for the interlock.
-Two operations to one table unit              Applied in ring order.
-Operations to different units                 Applied in ring order, except that writes and
-                                              ``COMMIT`` may pass a counter read (next row).
-                                              A table read waits until every earlier
-                                              operation has completed.
-``CTR_RD`` and a later ``COMMIT`` or write    Up to three later writes and ``COMMIT``\ s may
-                                              take effect before the counter read. Their
-                                              completions follow the read's, in ring order,
-                                              each exactly once. The read's sum may include
-                                              hits of keys of the new generation.
-Profile or ``DEFAULT_ACTION`` write and keys  Takes effect within two cycles; the order with
-                                              keys in flight is free.
-``FAIL_ACTION`` write and error results       Same as above.
-Doorbell and fetch                            The new producer index is used from the next
-                                              fetch decision.
-Completion ring full and executed descriptor  The engine waits before executing.
-``CMD_CONS`` write while running              Ignored.
-Host write and scrub of one word              The host write lands either before the scrub
-                                              reads the word (the scrub then checks and keeps
-                                              the host's word) or after the scrub's write-back
-                                              (the host's word replaces it). The host's data
-                                              always survives.
-Host operation and a waiting scrub            A scrub that has not read its word yet is
-at one unit                                   dropped and issued again later; one that has
-                                              read finishes first (one more free cycle).
-Overflow write and lookups                    The write lands in any cycle. Every lookup sees
-                                              each entry whole, either before or after the
-                                              write; the host keeps changed shared words out
-                                              of the current generation's reach.
-Two hits on one counter                       Both count, in the copy of each key's parity,
-                                              whatever their distance.
-``CTR_RD`` and hits on the same pair          Each hit is counted once, in the returned sum
-                                              or in the counter after the read; keys in flight
-                                              during the read may fall on either side.
-Error log full and new entry                  The entry is dropped and ``OVERFLOW`` set.
-Clear of a lookup, hit or miss count and a    The result is kept when it is counted at the
-result counted near it                        edge after the write's handshake, see
-                                              `Event counts`_.
-``_LO`` read and clear of one count at one    The read returns the value before the clear and
-edge                                          latches its high half.
-============================================  ================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 44 48
+
+   * - Requests that meet
+     - Outcome
+   * - Host write and lookup on one word
+     - The write lands in a cycle where the SRAM has no
+       lookup, and only while the other generation has
+       no key in flight. A lookup of the current
+       generation may see the old or the new word of a
+       shared table; the host keeps such words out of
+       the current generation's reach.
+   * - Write and ``COMMIT``
+     - In ring order. ``COMMIT`` waits for every earlier
+       write to land, and later writes wait for the
+       ``COMMIT`` and then for the interlock.
+   * - Two operations to one table unit
+     - Applied in ring order.
+   * - Operations to different units
+     - Applied in ring order, except that writes and
+       ``COMMIT`` may pass a counter read (next row).
+       A table read waits until every earlier
+       operation has completed.
+   * - ``CTR_RD`` and a later ``COMMIT`` or write
+     - Up to three later writes and ``COMMIT``\ s may
+       take effect before the counter read. Their
+       completions follow the read's, in ring order,
+       each exactly once. The read's sum may include
+       hits of keys of the new generation.
+   * - Profile or ``DEFAULT_ACTION`` write and keys
+     - Takes effect within two cycles; the order with
+       keys in flight is free.
+   * - ``FAIL_ACTION`` write and error results
+     - Same as above.
+   * - Doorbell and fetch
+     - The new producer index is used from the next
+       fetch decision.
+   * - Completion ring full and executed descriptor
+     - The engine waits before executing.
+   * - ``CMD_CONS`` write while running
+     - Ignored.
+   * - Host write and scrub of one word
+     - The host write lands either before the scrub
+       reads the word (the scrub then checks and keeps
+       the host's word) or after the scrub's write-back
+       (the host's word replaces it). The host's data
+       always survives.
+   * - Host operation and a waiting scrub
+       at one unit
+     - A scrub that has not read its word yet is
+       dropped and issued again later; one that has
+       read finishes first (one more free cycle).
+   * - Overflow write and lookups
+     - The write lands in any cycle. Every lookup sees
+       each entry whole, either before or after the
+       write; the host keeps changed shared words out
+       of the current generation's reach.
+   * - Two hits on one counter
+     - Both count, in the copy of each key's parity,
+       whatever their distance.
+   * - ``CTR_RD`` and hits on the same pair
+     - Each hit is counted once, in the returned sum
+       or in the counter after the read; keys in flight
+       during the read may fall on either side.
+   * - Error log full and new entry
+     - The entry is dropped and ``OVERFLOW`` set.
+   * - Clear of a lookup, hit or miss count and a
+       result counted near it
+     - The result is kept when it is counted at the
+       edge after the write's handshake, see
+       `Event counts`_.
+   * - ``_LO`` read and clear of one count at one
+       edge
+     - The read returns the value before the clear and
+       latches its high half.
