@@ -53,31 +53,40 @@ constant into one.
 Properties
 ----------
 
-=====================================  =========================================
-Property                               How it is checked
-=====================================  =========================================
-Every hit counted once                 Each hit's new count must equal the
-                                       reference count of its copy after the
-                                       hit. An idle word must hold the
-                                       reference count (invariant).
-``CTR_RD`` returns the hits before it  Each copy's share of the sum must equal
-and none after                         the reference count at the slot in which
-                                       that copy was read, and a clear sets the
-                                       reference to zero at that slot.
-Error flags of the right word          The corrected and uncorrectable flags of
-                                       every request must match the word the
-                                       reference says it met.
-Scrub write-back                       A scrub writes back only a corrected
-                                       word, and the invariant catches a scrub
-                                       that overwrites a count or an
-                                       uncorrectable word.
-Progress                               A host operation reads all its copies
-                                       within ``SHARE + 1`` edges of arriving,
-                                       and a scrub within ``GAP_MAX + 1``. Both
-                                       bounds are tight: one edge less fails.
-No deadlock                            Liveness (an empty access register is
-                                       always reachable) and rumur's own check.
-=====================================  =========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 37 41
+
+   * - Property
+     - How it is checked
+   * - Every hit counted once
+     - Each hit's new count must equal the
+       reference count of its copy after the
+       hit. An idle word must hold the
+       reference count (invariant).
+   * - ``CTR_RD`` returns the hits before it
+       and none after
+     - Each copy's share of the sum must equal
+       the reference count at the slot in which
+       that copy was read, and a clear sets the
+       reference to zero at that slot.
+   * - Error flags of the right word
+     - The corrected and uncorrectable flags of
+       every request must match the word the
+       reference says it met.
+   * - Scrub write-back
+     - A scrub writes back only a corrected
+       word, and the invariant catches a scrub
+       that overwrites a count or an
+       uncorrectable word.
+   * - Progress
+     - A host operation reads all its copies
+       within ``SHARE + 1`` edges of arriving,
+       and a scrub within ``GAP_MAX + 1``. Both
+       bounds are tight: one edge less fails.
+   * - No deadlock
+     - Liveness (an empty access register is
+       always reachable) and rumur's own check.
 
 Cover properties confirm that the interesting orders are reached: a hit
 forwarded from the near and from the far hit, both sources matching at
