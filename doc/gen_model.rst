@@ -148,40 +148,80 @@ to fail on the matching one-line fault in a copy of ``cla_gen`` with the RTL
 assertions compiled out, except ``BUG_PASS_READ``, whose case has not been
 run against such a fault.
 
-=====================  ====================================  ======================  ==========================================
-Variant                Trace found (states)                  Directed case           Stimulus and expected result
-=====================  ====================================  ======================  ==========================================
-``BUG_NO_INTERLOCK``   Write ``ROOT[1]``, ``COMMIT``,        ``gen_interlock``,      Keys of generation 0 held in the result
-                       ``COMMIT``, a key stamped 1 held      ``gen_commit_pair``     FIFO, then ``COMMIT`` and two writes. No
-                       by the consumer, write ``ROOT[1]``                            write is dispatched until the last
-                       applied with ``LIVE[1] = 1``                                  generation-0 result has left. Second half:
-                       (6,367)                                                       keys of generation 1 held, ``COMMIT``
-                                                                                     back to 0, then a generation-1 write,
-                                                                                     which waits the same way.
-``BUG_EARLY_COMMIT``   Shared write, ``COMMIT``; the         ``gen_commit_wait``     A write held at its unit for 300 cycles,
-                       ``COMMIT`` completes before the                               then ``COMMIT``. Neither completes and
-                       write is applied (360)                                        ``GEN`` stays 0 until the write returns,
-                                                                                     then both complete in order.
-``BUG_PIPELINED``      Read at unit 1, shared write at       ``gen_one_at_a_time``   A read held at unit 5 for 150 cycles, then
-                       unit 1 behind a lookup, root                                  writes to units 0 and 1 and reads back.
-                       write at unit 0 applied first                                 No op goes to another unit while one is
-                       (16,998)                                                      held, and reads return the ring-order
-                                                                                     data.
-``BUG_TAG_C``          Write of ``ROOT[C]`` applied          none                    The command engine refuses such a write.
-                       while ``C`` keys are live (128)                               ``cla_gen`` asserts ``gen = N`` on every
-                                                                                     dispatched per-generation write.
-``BUG_PASS_READ``      Counter read sent to the side path,   ``gen_ctr_overlap``     A counter read held for 4 x ``LATENCY``
-                       then a read of a shared word          (its last part)         + 300 cycles. A ``COMMIT`` and two writes
-                       passes it (432)                                               go ahead of it; a third write and a read
-                                                                                     behind them wait, and no completion
-                                                                                     leaves ahead of the counter read's.
-``BUG_NO_SHARE``       Keys in every cycle, consumer         ``gen_share``           Keys in every cycle, consumer ready,
-(full-rate variant)    ready, one write: the write never                             ``UPD_SHARE = 16``: writes, ``COMMIT`` and
-                       applies (stuttering deadlock,                                 a read all complete. With
-                       203)                                                          ``UPD_SHARE = 0`` a write does not land in
-                                                                                     500 cycles, then completes once the share
-                                                                                     is set to 7.
-=====================  ====================================  ======================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 21 36 22 42
+
+   * - Variant
+     - Trace found (states)
+     - Directed case
+     - Stimulus and expected result
+   * - ``BUG_NO_INTERLOCK``
+     - Write ``ROOT[1]``, ``COMMIT``,
+       ``COMMIT``, a key stamped 1 held
+       by the consumer, write ``ROOT[1]``
+       applied with ``LIVE[1] = 1``
+       (6,367)
+     - ``gen_interlock``,
+       ``gen_commit_pair``
+     - Keys of generation 0 held in the result
+       FIFO, then ``COMMIT`` and two writes. No
+       write is dispatched until the last
+       generation-0 result has left. Second half:
+       keys of generation 1 held, ``COMMIT``
+       back to 0, then a generation-1 write,
+       which waits the same way.
+   * - ``BUG_EARLY_COMMIT``
+     - Shared write, ``COMMIT``; the
+       ``COMMIT`` completes before the
+       write is applied (360)
+     - ``gen_commit_wait``
+     - A write held at its unit for 300 cycles,
+       then ``COMMIT``. Neither completes and
+       ``GEN`` stays 0 until the write returns,
+       then both complete in order.
+   * - ``BUG_PIPELINED``
+     - Read at unit 1, shared write at
+       unit 1 behind a lookup, root
+       write at unit 0 applied first
+       (16,998)
+     - ``gen_one_at_a_time``
+     - A read held at unit 5 for 150 cycles, then
+       writes to units 0 and 1 and reads back.
+       No op goes to another unit while one is
+       held, and reads return the ring-order
+       data.
+   * - ``BUG_TAG_C``
+     - Write of ``ROOT[C]`` applied
+       while ``C`` keys are live (128)
+     - none
+     - The command engine refuses such a write.
+       ``cla_gen`` asserts ``gen = N`` on every
+       dispatched per-generation write.
+   * - ``BUG_PASS_READ``
+     - Counter read sent to the side path,
+       then a read of a shared word
+       passes it (432)
+     - ``gen_ctr_overlap``
+       (its last part)
+     - A counter read held for 4 x ``LATENCY``
+       + 300 cycles. A ``COMMIT`` and two writes
+       go ahead of it; a third write and a read
+       behind them wait, and no completion
+       leaves ahead of the counter read's.
+   * - ``BUG_NO_SHARE``
+       (full-rate variant)
+     - Keys in every cycle, consumer
+       ready, one write: the write never
+       applies (stuttering deadlock,
+       203)
+     - ``gen_share``
+     - Keys in every cycle, consumer ready,
+       ``UPD_SHARE = 16``: writes, ``COMMIT`` and
+       a read all complete. With
+       ``UPD_SHARE = 0`` a write does not land in
+       500 cycles, then completes once the share
+       is set to 7.
 
 To run a variant, set its switch to ``true`` in a copy of ``model/gen.m`` and
 run rumur on the copy. The full-rate variant also sets ``FIFO_DEPTH`` to 4 and
