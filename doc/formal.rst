@@ -235,22 +235,31 @@ states the properties.
 
 A few parts are cut in the proof's script or file list, never in the RTL:
 
-=====================================  ==============================================
-Cut                                    Why it is sound, and what it leaves out
-=====================================  ==============================================
-Table RAMs (``cla_ram_sp``) replaced   Read data is free in every cycle, so a
-by ``cla_ram_sp_free.sv``              lookup or an access may see any word. The
-                                       write pins stay as in the product.
-Memory clear counters of the trees,    The clear may end in any cycle instead of
-buckets, actions and counters          after 24,576 bucket words. Keys still wait
-                                       for every unit's clear to end.
-Key out of ``cla_key``                 Any key value, so the profile extractor is
-                                       not in the proof.
-Command engine replaced by             Free operations, held until taken, never a
-``cla_upd_free.sv``                    scrub, and a per-generation write tagged
-                                       ``N`` in ring order, the check the engine
-                                       makes. The engine itself is not in the proof.
-=====================================  ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 37 46
+
+   * - Cut
+     - Why it is sound, and what it leaves out
+   * - Table RAMs (``cla_ram_sp``) replaced
+       by ``cla_ram_sp_free.sv``
+     - Read data is free in every cycle, so a
+       lookup or an access may see any word. The
+       write pins stay as in the product.
+   * - Memory clear counters of the trees,
+       buckets, actions and counters
+     - The clear may end in any cycle instead of
+       after 24,576 bucket words. Keys still wait
+       for every unit's clear to end.
+   * - Key out of ``cla_key``
+     - Any key value, so the profile extractor is
+       not in the proof.
+   * - Command engine replaced by
+       ``cla_upd_free.sv``
+     - Free operations, held until taken, never a
+       scrub, and a per-generation write tagged
+       ``N`` in ring order, the check the engine
+       makes. The engine itself is not in the proof.
 
 The result FIFO keeps real storage. Its RAM wrapper (``cla_ram_1r1w``) is
 read from ``cla_ram_1r1w_flops.sv``, flops of the same timing, because the
@@ -366,27 +375,43 @@ Faults that the proofs catch
 Each harness was run once against a faulty copy of the RTL to show that its
 properties can fail:
 
-=========================================  =======================================
-Fault in the copy                          Result
-=========================================  =======================================
-``cla_gen`` dispatches a write without     ``f_write_interlock`` and
-waiting for ``LIVE[N] = 0``                ``f_gen_storage`` fail, trace of 8 steps
-``cla_gen`` takes no credit for an         ``f_credits`` fails, trace of 7 steps
-accepted key
-``cla_fifo`` reads ahead into a full       ``f_order`` fails, trace of 8 steps
-head buffer (``<=`` for ``<``)
-``cla_upd_cpl`` steps its tail pointer      ``f_cpl_slot`` and ``f_cpl_data`` fail
-back (mutant m018)                         in ``cpl_entries4``, trace of 11 steps
-``cla_upd_cpl`` steps its queue of          ``f_progress`` fails in
-waiting entries back (mutant m016)         ``cpl_entries4``, trace of 13 steps
-``cla_upd_exec`` executes while halted     ``f_no_alloc_in_error`` fails in
-(``!halted_r`` left out of ``run``)        ``cpl_halt`` at step 8
-``cla_upd_exec`` does not halt on the      ``f_halted_in_error`` and
-completion unit's write error              ``f_no_alloc_in_error`` fail in
-                                           ``cpl_halt`` at step 8
-``cla_ovf``'s greater-than drops the       ``f_first_wins`` and ``f_best`` fail in
-equal term of its prefix step              ``ovf_order``
-=========================================  =======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 41 39
+
+   * - Fault in the copy
+     - Result
+   * - ``cla_gen`` dispatches a write without
+       waiting for ``LIVE[N] = 0``
+     - ``f_write_interlock`` and
+       ``f_gen_storage`` fail, trace of 8 steps
+   * - ``cla_gen`` takes no credit for an
+       accepted key
+     - ``f_credits`` fails, trace of 7 steps
+   * - ``cla_fifo`` reads ahead into a full
+       head buffer (``<=`` for ``<``)
+     - ``f_order`` fails, trace of 8 steps
+   * - ``cla_upd_cpl`` steps its tail pointer
+       back (mutant m018)
+     - ``f_cpl_slot`` and ``f_cpl_data`` fail
+       in ``cpl_entries4``, trace of 11 steps
+   * - ``cla_upd_cpl`` steps its queue of
+       waiting entries back (mutant m016)
+     - ``f_progress`` fails in
+       ``cpl_entries4``, trace of 13 steps
+   * - ``cla_upd_exec`` executes while halted
+       (``!halted_r`` left out of ``run``)
+     - ``f_no_alloc_in_error`` fails in
+       ``cpl_halt`` at step 8
+   * - ``cla_upd_exec`` does not halt on the
+       completion unit's write error
+     - ``f_halted_in_error`` and
+       ``f_no_alloc_in_error`` fail in
+       ``cpl_halt`` at step 8
+   * - ``cla_ovf``'s greater-than drops the
+       equal term of its prefix step
+     - ``f_first_wins`` and ``f_best`` fail in
+       ``ovf_order``
 
 The first, fourth, fifth, seventh and eighth faults also make the
 simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
@@ -394,16 +419,22 @@ the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:
 
-=========================================  =======================================
-Fault in the copy                          Result
-=========================================  =======================================
-``cla_gen`` dispatches a write without     ``top_write`` at 18 cycles fails in
-waiting for ``LIVE[N] = 0``                frame 10, and ``smtbmc`` names
-                                           ``f_gen0_write``, trace of 11 steps
-``cla_top`` takes the result's flow tag    ``top_order`` at 44 cycles fails in
-one stage early from the meta pipe         frame 39, and the SVA forms fail in
-                                           the ``backpressure`` test
-=========================================  =======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 41 39
+
+   * - Fault in the copy
+     - Result
+   * - ``cla_gen`` dispatches a write without
+       waiting for ``LIVE[N] = 0``
+     - ``top_write`` at 18 cycles fails in
+       frame 10, and ``smtbmc`` names
+       ``f_gen0_write``, trace of 11 steps
+   * - ``cla_top`` takes the result's flow tag
+       one stage early from the meta pipe
+     - ``top_order`` at 44 cycles fails in
+       frame 39, and the SVA forms fail in
+       the ``backpressure`` test
 
 Running
 -------
