@@ -131,17 +131,25 @@ Hold TNS                            0 ps             0 ps
 Total power                         171 mW           189 mW
 ==================================  ===============  ===============
 
-==================================  ==================================
-Figure                              Value
-==================================  ==================================
-Standard cells, taps included,      155,642
-fill cells not
-Macros                              79
-Core area                           138,127 um\ :sup:`2`
-Utilization (macros included)       42.1 %
-Router DRC violations               0
-Unrouted nets                       0
-==================================  ==================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 34
+
+   * - Figure
+     - Value
+   * - Standard cells, taps included,
+       fill cells not
+     - 155,642
+   * - Macros
+     - 79
+   * - Core area
+     - 138,127 um\ :sup:`2`
+   * - Utilization (macros included)
+     - 42.1 %
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
 
 The layout met the 1,667 ps clock at both corners at the first attempt, as
 the runs on earlier RTL did. The run on the RTL before the overflow bank's
@@ -181,17 +189,27 @@ of the same size) and passes only if the checker reports a difference. No
 answer fails it, as it fails the two proofs, whose budget is
 ``PNR_EQUIV_TIMEOUT`` (1,800 s).
 
-==========================================  ==========================  ==========
-Job of ``make pnr``                         Result                      Wall time
-==========================================  ==========================  ==========
-Synthesized netlist against the RTL         equal                       5.2 min
-Routed netlist against the synthesized      equal                       52 s
-netlist, register by register
-The same with a planted fault (instance     difference found at the     29 s
-``_115799_``)                               data input of
-                                            ``child_low_r`` of tree
-                                            level 1
-==========================================  ==========================  ==========
+.. list-table::
+   :header-rows: 1
+   :widths: 42 26 10
+
+   * - Job of ``make pnr``
+     - Result
+     - Wall time
+   * - Synthesized netlist against the RTL
+     - equal
+     - 5.2 min
+   * - Routed netlist against the synthesized
+       netlist, register by register
+     - equal
+     - 52 s
+   * - The same with a planted fault (instance
+       ``_115799_``)
+     - difference found at the
+       data input of
+       ``child_low_r`` of tree
+       level 1
+     - 29 s
 
 These were also run by hand with ``tools/netlist_equiv.py``, on the netlists
 of the RTL before the overflow bank's change:
