@@ -117,19 +117,19 @@ Case files
 A case is a set of files that share a base name in one directory, which the
 top-level tests take from ``+CASE_DIR``.
 
-====================  =====================================================
-File                  Contents
-====================  =====================================================
-``<case>.desc``       Descriptors in the text form above.
-``<case>.ring``       The same descriptors as a ring image, one 1,024-bit
-                      descriptor per line as 256 hex digits, bit 1023 first.
-``<case>.rules``      The rule set in force after the case's ``COMMIT``.
-``<case>.e<N>.rules`` For cases with several ``COMMIT`` lines: the rule set
-                      of epoch ``N``, in force from the ``(N+1)``-th
-                      ``COMMIT`` of the file up to the next one. Epochs
-                      count from 0 and have no gaps.
-``<case>.keys``       Keys for the parser model.
-====================  =====================================================
+=======================  =====================================================
+File                     Contents
+=======================  =====================================================
+``<case>.desc``          Descriptors in the text form above.
+``<case>.ring``          The same descriptors as a ring image, one 1,024-bit
+                         descriptor per line as 256 hex digits, bit 1023 first.
+``<case>.rules``         The rule set in force after the case's ``COMMIT``.
+``<case>.e<N>.rules``    For cases with several ``COMMIT`` lines: the rule set
+                         of epoch ``N``, in force from the ``(N+1)``-th
+                         ``COMMIT`` of the file up to the next one. Epochs
+                         count from 0 and have no gaps.
+``<case>.keys``          Keys for the parser model.
+=======================  =====================================================
 
 A case has either one ``.rules`` file or a series of ``.e<N>.rules`` files,
 never both.
