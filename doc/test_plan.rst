@@ -3,9 +3,9 @@ Test plan
 
 Every test below is a line of ``dv/tests/tests.txt`` and runs in ``make
 test`` on a fixed seed. Top-level tests check every result against the
-reference model of the testbench (:doc:`testbench`), which is written from
-:doc:`interface`; unit tests check against behavioural models in their own
-testbenches. The command-engine tests are described in :doc:`test_plan_host`.
+reference model of the testbench ("Top-level testbench"), which is written from
+"Coloane-ACL interface specification"; unit tests check against behavioural models in their own
+testbenches. The command-engine tests are described in "Command-engine tests".
 Cover points are checked by the tests themselves: a test fails when the
 situation it exists for did not occur (for example, ``bkt_random`` fails
 unless it saw hits, misses, errors and ties). Line and branch coverage of
@@ -15,7 +15,7 @@ top-level tests run in Verilator on a build of reduced table depths (see
 
 Every top-level lookup test also checks the counters: the hit field of every
 result, and at the end a ``CTR_RD`` of every counter the test reached, whose
-sum must equal the model's count of hits (:doc:`testbench`).
+sum must equal the model's count of hits ("Top-level testbench").
 
 Features and tests
 ------------------
@@ -77,7 +77,7 @@ Overflow bank                          ``ovf_directed``, ``ovf_range``,         
                                                                                        the DUT in every unit test (one
                                                                                        return per operation, none without
                                                                                        one)
-Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See :doc:`test_plan_host`
+Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See "Command-engine tests"
 Registers and header                   ``regs_header``, ``csr_first_cycle``,           Header values equal the RTL's, the
                                        ``count_clear_traffic``,                        four ECC event inputs in every
                                        ``regs_event_counts``, ``regs_strobes``         combination and on random cycles in
@@ -153,7 +153,7 @@ three. In every fourth round the clear is offered in the same cycle as a
 Every count must be cleared at least three times through each half.
 
 Every read is checked for one exact value, computed from the rule of
-section "Event counts" of :doc:`interface` and the edges seen at the ports.
+section "Event counts" of "Coloane-ACL interface specification" and the edges seen at the ports.
 The testbench records the edge of every key handshake, of the write's
 address and data handshakes (which must fall on the same edge) and of the
 read's address handshake. A key accepted at edge ``c`` is counted at edge
@@ -235,7 +235,7 @@ Tree and overflow bank unit tests
 ---------------------------------
 
 ``tree_malformed`` builds random trees in which one kind of malformed word
-from the list in :doc:`interface` (section "Malformed tables") is placed in
+from the list in "Coloane-ACL interface specification" (section "Malformed tables") is placed in
 40% of the words where it can go, one kind per round, and then runs a round
 with every kind at 8%. A random tree seldom leads a walk to the last level
 of a deep build, so the test then places a tree that does: root 0 names node
@@ -323,7 +323,7 @@ at random or stalling for up to 300 cycles. It then clears one of
 ``LOOKUP_CNT``, ``HIT_CNT`` and ``MISS_CNT`` through a random half, reads
 some of them, sometimes clears ``ECC_CORR_CNT`` and ``ECC_UNCORR_CNT``, and
 empties the error log. Each count read is checked against the rule of
-"Event counts" in :doc:`interface` once every result it counts has left the
+"Event counts" in "Coloane-ACL interface specification" once every result it counts has left the
 block. The scrubber runs from the start with an interval of 1 to 16 cycles.
 
 Every error-log entry must be a descriptor entry of the refused descriptor
@@ -405,7 +405,7 @@ results missing.
 Coverage
 --------
 
-The Coverage section of :doc:`testbench` describes what ``make coverage``
+The Coverage section of "Top-level testbench" describes what ``make coverage``
 runs, the files it leaves out and why, the cover points of the five corner
 cases of the requirements and of the four invariant checks, and the last
 figures with the tests that were run. In the last measurement every test
@@ -420,7 +420,7 @@ Results
 CI runs the whole list on the default build but the long scrub tests named
 by ``CI_LONG`` in the Makefile, whose short forms run in their place (see
 `Short forms in CI`_), and shorter lists on the other shipped builds and the
-corner builds, as set out in the "Builds in CI" section of :doc:`testbench`.
+corner builds, as set out in the "Builds in CI" section of "Top-level testbench".
 ``make release`` runs the tests of ``CI_LONG`` on the default build. Every test that CI runs passes except
 those listed in ``dv/tests/known_failures.txt``, which lists none on the
 shipped builds.
@@ -428,7 +428,7 @@ shipped builds.
 Not covered yet
 ---------------
 
-* The formal proofs (``make formal``, see :doc:`formal`) cover the write
+* The formal proofs (``make formal``, see "Formal proofs") cover the write
   interlock of ``cla_gen``, the order of the credit loop and the result
   FIFO, the order of the command engine's completions (to a bound of 13 or
   14 cycles), the executor's halt while a completion write error is held,
@@ -444,7 +444,7 @@ ECC, scrubber and key-profile tests
 
 The ECC tests (``dv/tb/cla_tests_ecc.sv``) break one word at a time with
 ``ECC_INJECT`` and predict every count, log entry and result from
-:doc:`interface` and :doc:`ecc`. Most of them load the same table in tree 0:
+"Coloane-ACL interface specification" and "Error correction code". Most of them load the same table in tree 0:
 root node 0:0 cuts DP at 1000 into leaf 9 (slots 0 and 1 of bucket 5) and
 leaf 10 (slot 1 only), slot 0 holds rule 1 (DP 0 to 1000, action 0x40),
 slot 1 holds rule 2 (DP 800 to 30000, action 0x42), misses take action 0x41
@@ -546,7 +546,7 @@ Test                          What it checks
                               and back.
 ============================  ===================================================
 
-Some location fields of a log entry are not defined by :doc:`interface` for
+Some location fields of a log entry are not defined by "Coloane-ACL interface specification" for
 every table, and the tests leave them unchecked: the generation of shared
 words, the stage of leaves, visibility words and roots, the index of roots,
 and the tree of actions and counters.
@@ -812,9 +812,9 @@ a scrub reports at its read and at gap 0x41 if at its write-back, since the
 words below it are clean.
 
 The host writes a record that keys of the live generation read, which the
-host otherwise avoids, and :doc:`interface` lets such a key see the old or
+host otherwise avoids, and "Coloane-ACL interface specification" lets such a key see the old or
 the new record. The scoreboard accepts either from keys accepted before the
-completion was seen and only the new record after it (:doc:`testbench`). A
+completion was seen and only the new record after it ("Top-level testbench"). A
 scrub write-back that overtook the host write would leave the old record,
 which the later keys and the readback at the end would show. The test also
 checks that every record reads back clean and that the log holds only
@@ -989,21 +989,41 @@ zero and the actions read back as written.
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======================================  =================================  ==========================
-Corner case                              Top-level tests                    Unit tests
-=======================================  =================================  ==========================
-COMMIT while backpressure holds both     ``finding2_commit_backpressure``,  ``gen_interlock``,
-generations in the pipeline              ``commit_both_live``               ``gen_commit_pair``
-Repeated hits on one counter in one      ``ctr_repeat_hits``                ``ctr_forward`` (hit, clear
-copy at forwarding distance, with a                                         and hit placed 1 to 3
-read-and-clear between them                                                 slots apart in one copy)
-Full-wildcard rule pushed to the last    ``builder_update_seed43``          ``builder_incremental``
-tree while a depth-one leaf passes       (``wildcard_push``)
-every no-op stage
-Scrub write-back racing a host write to  ``scrub_host_race`` in both        ``tree_scrub``,
-the same word                            forms, ``ecc_scrub_race``          ``bkt_scrub``
-Uncorrectable bucket word in mid-burst   ``ecc_burst``                      ``bkt_ecc``
-=======================================  =================================  ==========================
+.. list-table::
+   :header-rows: 1
+   :widths: 39 33 26
+
+   * - Corner case
+     - Top-level tests
+     - Unit tests
+   * - COMMIT while backpressure holds both
+       generations in the pipeline
+     - ``finding2_commit_backpressure``,
+       ``commit_both_live``
+     - ``gen_interlock``,
+       ``gen_commit_pair``
+   * - Repeated hits on one counter in one
+       copy at forwarding distance, with a
+       read-and-clear between them
+     - ``ctr_repeat_hits``
+     - ``ctr_forward`` (hit, clear
+       and hit placed 1 to 3
+       slots apart in one copy)
+   * - Full-wildcard rule pushed to the last
+       tree while a depth-one leaf passes
+       every no-op stage
+     - ``builder_update_seed43``
+       (``wildcard_push``)
+     - ``builder_incremental``
+   * - Scrub write-back racing a host write to
+       the same word
+     - ``scrub_host_race`` in both
+       forms, ``ecc_scrub_race``
+     - ``tree_scrub``,
+       ``bkt_scrub``
+   * - Uncorrectable bucket word in mid-burst
+     - ``ecc_burst``
+     - ``bkt_ecc``
 
 The ``wildcard_push`` case is built only when the walker finds the wildcard
 in a leaf that hangs from the root of the last tree. Every key of the case
