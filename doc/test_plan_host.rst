@@ -2,8 +2,9 @@ Command-engine tests
 ====================
 
 These tests drive the command engine of ``cla_top`` through the ring driver
-of the top-level testbench (:doc:`testbench`). Every expected value comes
-from :doc:`interface` and the reference model: written words are read back
+of the top-level testbench (page "Top-level testbench"). Every expected value
+comes from "Coloane-ACL interface specification" and the reference model:
+written words are read back
 with ``TBL_RD`` and compared with the data the descriptor carried, and
 lookups run against the model while the ring works, so a write that lands
 where it must not shows as a wrong result. Every completion is checked for
@@ -20,8 +21,8 @@ completion of a later descriptor until ``CTRL.RESUME``.
 Every address is taken from the build parameters of ``cla_tb``, so the same
 tests run on every build. Trees are numbered modulo ``NUM_TREES`` or counted
 down from ``NUM_TREES - 1``. Level depths and ``BUCKETS`` come from the
-formulas in :doc:`interface` (``spec_level_depth`` and ``spec_buckets`` in
-the testbench package). With one tree, for example, every tree number in
+formulas in "Coloane-ACL interface specification" (``spec_level_depth``
+and ``spec_buckets`` in the testbench package). With one tree, for example, every tree number in
 ``host_opcodes`` becomes 0, and the last node word is index 230 of level 19.
 Leaf, action and counter indices follow the depth defines of the build
 (``LEAF_COUNT`` and ``ACTION_COUNT`` in the testbench package). An index
@@ -164,19 +165,48 @@ Test                   What it checks
 Results
 -------
 
-CI runs the top-level command-engine tests on the default build, the three
-write-rate tests on all three shipped builds, and the unit tests on every
-build whose parameters they take (see "Builds in CI" in :doc:`testbench`).
-They pass there. The longest gaps between landed writes were:
+CI runs the top-level command-engine tests and all three write-rate tests
+on the default build, the two write-rate tests with counter reads
+(``_seed30`` and ``_seed31``) on the build of 20 levels, and the unit tests
+on every build whose parameters they take (see section "Builds in CI" of
+the page "Top-level testbench"). They pass there. ``make release`` adds
+``host_write_rate`` on the build of 20 levels and all three on the largest
+corner build. The ``ipv6`` build of eight trees at the default depths is
+linted but not simulated in CI or in ``make release``. Its row below is from
+a ``make test`` run on RTL older than this release's, and the tests were not
+run on it again. The longest gaps between landed writes were:
 
-===========================  =====================  ===========  ===========
-Build                        ``host_write_rate``    ``_seed30``  ``_seed31``
-                             (no counter reads)
-===========================  =====================  ===========  ===========
-``ipv4``, 4 trees, 12, 8     86                     86           78
-``ipv4``, 1 tree, 20, 16     115                    115          114
-``ipv6``, 8 trees, 12, 8     95                     93           80
-===========================  =====================  ===========  ===========
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 11 11 32
+
+   * - Build
+     - ``host_write_rate`` (no counter reads)
+     - ``_seed30``
+     - ``_seed31``
+     - Run
+   * - ``ipv4``, 4 trees, 12, 8
+     - 86
+     - 86
+     - 78
+     - ``make test`` in CI
+   * - ``ipv4``, 1 tree, 20, 16
+     - 115
+     - 115
+     - 114
+     - ``make release`` (part 3), and ``make test`` in CI for ``_seed30``
+       and ``_seed31``
+   * - ``ipv6``, 8 trees, 20, 16
+     - 118
+     - 115
+     - 114
+     - ``make release`` (part 4), from tests that ended before the run
+       was stopped
+   * - ``ipv6``, 8 trees, 12, 8
+     - 95
+     - 93
+     - 80
+     - ``make test`` on earlier RTL
 
 The gap grows with the pipeline latency, because the drain after a
 ``COMMIT`` does. The counter reads do not add to it. The read waits on a
