@@ -3,7 +3,7 @@ Test plan
 
 Every test below is a line of ``dv/tests/tests.txt`` and runs in ``make
 test`` on a fixed seed. Top-level tests check every result against the
-reference model of the testbench ("Top-level testbench"), which is written from
+reference model of the testbench (page "Top-level testbench"), which is written from
 "Coloane-ACL interface specification"; unit tests check against behavioural models in their own
 testbenches. The command-engine tests are described in "Command-engine tests".
 Cover points are checked by the tests themselves: a test fails when the
