@@ -121,7 +121,36 @@ counters. A read must end within the idle time plus ``UPD_SHARE`` plus
 ``LATENCY`` cycles, because the forced pair of slots comes within
 ``UPD_SHARE`` cycles and reaches the counters with the keys. It prints
 ``MEASURE ctr_read_idle``, ``ctr_read_119_of_120`` and
-``ctr_read_every_cycle``. ``+UPD_SHARE=<n>`` changes the share.
+``ctr_read_every_cycle``. ``+UPD_SHARE=<n>`` changes the share, which is 32
+unless given. On this release's RTL the longest reads took these numbers of
+cycles, each from one run on one job:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 12 8 38
+
+   * - Build
+     - Idle
+     - Keys in 119 of 120 cycles
+     - Keys on every cycle
+     - Bound
+     - Command
+   * - Default
+     - 36
+     - 120
+     - 121
+     - 132
+     - ``make test TESTS=ctr_read_clear_traffic``
+   * - 1 tree, 20 levels, 16 stages
+     - 36
+     - 150
+     - 153
+     - 164
+     - ``make test NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16
+       TESTS=ctr_read_clear_traffic``
+
+The build of 20 levels gave the same three figures in ``make release``
+(part 3).
 
 ``ctr_slverr_resume`` answers the completion write of a read-and-clear with
 SLVERR while keys hit the counter. ``SAVED_CPL`` must hold the completion,
