@@ -3,10 +3,10 @@ Top-level testbench
 
 The testbench ``cla_tb`` (``dv/tb``) drives ``cla_top`` through models of the
 parser, the downstream consumer and the host, and checks every result against
-a transaction-level reference model written from :doc:`interface`. It runs in
-the simulator and in Verilator from the same sources, so it keeps to plain
-modules, tasks, classes and queues. Two limits of Verilator shape the code
-here, and the others are described in `Running in Verilator`_.
+a transaction-level reference model written from "Coloane-ACL interface
+specification". It runs in the simulator and in Verilator from the same
+sources, so it keeps to plain modules, tasks, classes and queues. Two
+limits of Verilator shape the code here, and the others are described in `Running in Verilator`_.
 Where it does not inline a task that waits, it refuses the task's ``ref``
 arguments (``IMPURE``), so such a task passes its queues back as ``output``
 (``host_twelve_both``). An associative array that a forked process reads lives in the
@@ -142,7 +142,8 @@ since a counter error sets it). The counter model then checks the hit field
 and the error bit. Back-to-back ``COMMIT`` descriptors are therefore legal.
 
 A test may also rewrite a shared action record while keys of the live
-generation read it, which :doc:`interface` allows with either record seen.
+generation read it, which "Coloane-ACL interface specification" allows with
+either record seen.
 It puts the new record in ``sb.in_place_record`` under the action index and
 a cycle in ``sb.in_place_until``. A key accepted up to that cycle may show
 the epoch's record or the new one, and a later key only the new one.
@@ -200,31 +201,46 @@ counter open a read in the counter model. The completion of a ``CTR_RD`` is
 checked by the counter model, other completions must be zero above the
 status except the ECC flags of ``TBL_RD``.
 
-======================================  ======================================
-Task or variable                        Use
-======================================  ======================================
-``start_up()``                          Reset, wait for the memory clear, set
-                                        up both rings, ``FAIL_ACTION`` and
-                                        ``FAIL_COUNTER``
-``arm_inject(value)``                   Write ``ECC_INJECT``; the model gives
-                                        it to the next executed write or
-                                        ``CTR_RD``
-``ring_submit(desc)``                   Place one descriptor, waiting for room
-``submit_text(line)``                   The same from one line of text form
-``ring_doorbell()``                     Write ``CMD_PROD``
-``ring_wait_idle()``                    Wait until every descriptor has its
-                                        completion
-``cpl_expect``                          Completions still expected, oldest
-                                        first; a test that retries a
-                                        descriptor after a halt puts it back
-``cpl_log``                             Every completion word seen
-``cpl_hold``                            Stop consuming completions (full
-                                        completion ring)
-``csr_write()``, ``csr_read()``,        CSR access; the first two check for
-``csr_expect()``, ``u_csr.write()``,    an OKAY response, the last two return
-``u_csr.read()``                        the response
-``check(ok, what)``                     Count a check, and a failure if not ok
-======================================  ======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 38 38
+
+   * - Task or variable
+     - Use
+   * - ``start_up()``
+     - Reset, wait for the memory clear, set
+       up both rings, ``FAIL_ACTION`` and
+       ``FAIL_COUNTER``
+   * - ``arm_inject(value)``
+     - Write ``ECC_INJECT``; the model gives
+       it to the next executed write or
+       ``CTR_RD``
+   * - ``ring_submit(desc)``
+     - Place one descriptor, waiting for room
+   * - ``submit_text(line)``
+     - The same from one line of text form
+   * - ``ring_doorbell()``
+     - Write ``CMD_PROD``
+   * - ``ring_wait_idle()``
+     - Wait until every descriptor has its
+       completion
+   * - ``cpl_expect``
+     - Completions still expected, oldest
+       first; a test that retries a
+       descriptor after a halt puts it back
+   * - ``cpl_log``
+     - Every completion word seen
+   * - ``cpl_hold``
+     - Stop consuming completions (full
+       completion ring)
+   * - ``csr_write()``, ``csr_read()``,
+       ``csr_expect()``, ``u_csr.write()``,
+       ``u_csr.read()``
+     - CSR access; the first two check for
+       an OKAY response, the last two return
+       the response
+   * - ``check(ok, what)``
+     - Count a check, and a failure if not ok
 
 A command-engine test is a task in ``cla_tests_host.sv`` named in
 ``run_host_test``. To halt and restart the ring, a test expects the failing
@@ -729,23 +745,32 @@ build of eight trees at the default depths is linted and read by synthesis
 lint but not simulated in CI, because the largest corner build has its layout
 and tree count at the largest depths.
 
-=====================================  ==========================================
-Build                                  List in CI
-=====================================  ==========================================
-ipv4, 4 trees, 12 levels, 8 stages     Whole list but the Makefile's
-                                       ``CI_LONG``
-ipv4, 1 tree, 20 levels, 16 stages     Short list, the depth list below and
-                                       unit tests but four tree tests
-ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
-                                       lint only)
-min, 1 tree, 4 levels, 2 stages,       Short list, ``commit_both_live`` and unit
-no overflow bank                       tests
-ipv4, 8 trees, 512 overflow entries    Short list but ``latency``,
-                                       ``ovf_directed`` and unit tests but four
-                                       tree tests
-ipv6, 8 trees, 20 levels, 16 stages    ``four_rule``, ``latency`` and unit
-                                       tests but four tree tests
-=====================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 37 42
+
+   * - Build
+     - List in CI
+   * - ipv4, 4 trees, 12 levels, 8 stages
+     - Whole list but the Makefile's
+       ``CI_LONG``
+   * - ipv4, 1 tree, 20 levels, 16 stages
+     - Short list, the depth list below and
+       unit tests but four tree tests
+   * - ipv6, 8 trees, 12 levels, 8 stages
+     - Not simulated in CI (lint and synthesis
+       lint only)
+   * - min, 1 tree, 4 levels, 2 stages,
+       no overflow bank
+     - Short list, ``commit_both_live`` and unit
+       tests
+   * - ipv4, 8 trees, 512 overflow entries
+     - Short list but ``latency``,
+       ``ovf_directed`` and unit tests but four
+       tree tests
+   * - ipv6, 8 trees, 20 levels, 16 stages
+     - ``four_rule``, ``latency`` and unit
+       tests but four tree tests
 
 The short list is ``four_rule``, ``random_lookup`` and ``latency``, which
 walk every tree and bucket stage and check the pipeline length. The build of
