@@ -865,11 +865,15 @@ Only in ``make release``
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These checks left ``.ci/run`` for its time limit and run in ``make
-release`` before each release. The six long scrub tests (the Makefile's
-``CI_LONG``) run on the default build, and ``.ci/run`` leaves them out of
-that build's list. Each of them but ``ecc_scrub_pass`` has a short form in
-the CI list with the same seed and a shorter run. None of the checks
-measures a target of the requirements.
+release`` before each release. The eight tests of the Makefile's
+``CI_LONG`` run on the default build, and ``.ci/run`` leaves them out of
+that build's list: the six long scrub tests, the long soak
+(``soak_mix_long``) and the soak's second seed (``soak_mix_seed2``). Each
+long scrub test but ``ecc_scrub_pass`` has a short form in the CI list with
+the same seed and a shorter run, and ``soak_mix`` in CI is a shorter run of
+the long soak's test on another seed. None of the checks measures a target
+of the requirements. ``make synth``, ``make test-full`` and ``make
+formal-top`` are targets of their own and are not part of ``make release``.
 
 ====  =======================================  ==========================================
 Part  Build                                    What runs
@@ -933,7 +937,9 @@ figures of part 4 come from the tests that had ended. Its ``latency``
 test had not ended, so the latency of the largest corner build was not
 measured in this run.
 
-The six tests of ``CI_LONG`` ran side by side on three jobs.
+At that commit ``CI_LONG`` held only the six long scrub tests, which ran
+side by side on three jobs. The two soak tests joined it later and have not
+run in ``make release``.
 
 =======================  ===========================  ====  =======  =========  =====================================
 Test                     Short form in CI             Seed  Result   Wall time  Figures
