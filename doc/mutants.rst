@@ -223,6 +223,14 @@ added to the tests their rows name. m027 changes the operation return of the
 bank built with no entries, which the unit testbench now runs beside the
 full bank in every test.
 
+CI runs the first two rows of each unit (``make mutants
+MUTANT_PER_UNIT=2``), 22 rows in all: m001 to m003, m005, m006, m008,
+m009, m011 to m013, m015, m016, m019 to m024, m026, m027, m029 and m030.
+In the table above 21 of them are killed and one, m026, is proved
+equivalent. A run of that command with ``JOBS=1`` on this release's RTL
+gave the same (``PASS mutants (1 equivalent, 21 killed of 22 rows run,
+partial run)``) in 413 s of wall time on a loaded machine.
+
 m026 widens ``{2 * VIS_WORD_W{select_r[e]}}`` to three copies, and m028
 widens ``{2{i_acc_op.data_b[0]}}`` the same way. In both cases the extra
 bits fall outside the target, which takes only the low bits, so the result
