@@ -394,9 +394,12 @@ script exits with status 1 when a table does not fit, a lookup differs, or
 the ACL-style table needs more than 64 bytes per rule. ``--table`` fits one
 of the two tables only.
 
-The figures below are from ``make test TESTS=builder_fit`` on the default
-build, which passes. It ran for about eight minutes on a busy machine,
-two thirds of that building the two tables and the rest in the lookups.
+The figures below are from ``make test TESTS=builder_fit JOBS=1`` on the
+default build and this release's tree, which passes. It took 331 s of wall
+time on a machine shared with other jobs (load average 16 to 20): 94 s and
+124 s to build the two tables and 47 s and 60 s for their lookups. Earlier
+runs took about eight minutes on a busier machine, against the test's limit
+of 900 s.
 
 =================  ==========  ==========  =========================  ======
 Table              Bytes per   Slots per   Rules in trees 0 to 3      Bank
