@@ -932,10 +932,49 @@ Part  Result                       Wall time   Figures
 ====  ===========================  ==========  ============================================
 
 Part 4 was still running when this page was written, about 90 minutes
-after the start, so parts 4 to 8 have no result on this RTL yet. The
-figures of part 4 come from the tests that had ended. Its ``latency``
-test had not ended, so the latency of the largest corner build was not
-measured in this run.
+after the start, and the run was stopped there. The figures of part 4 come
+from the tests that had ended. Its ``latency`` test had not ended, so the
+latency of the largest corner build was not measured in this run, and the
+rest of part 4 has no result on this RTL.
+
+Parts 5 to 8 were then run on their own, one after another, each with the
+build and the test list that ``make release`` gives it, with ``JOBS=1``
+instead of three jobs. They ran on this release's RTL, which has not
+changed since commit ``4360fae``, at a load average of 16 to 20. The wall
+time is the one the runner printed, without the table builder's cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 22 10 28
+
+   * - Part
+     - Command
+     - Result
+     - Wall time
+     - Figures
+   * - 5
+     - ``make test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2
+       OVF_ENTRIES=0 TESTS="<short release list> commit_both_live unit:*"
+       SKIP=ovf_directed SKIP_REPEATS=1 JOBS=1``
+     - Passed, 75 of 75 (``ovf_directed`` left out)
+     - 465 s
+     - Latency 34 cycles, write gap at most 66 cycles
+   * - 6
+     - ``make test NUM_TREES=8 OVF_ENTRIES=512 TESTS="<short release list>
+       unit:*" SKIP_REPEATS=1 JOBS=1``
+     - Passed, 60 of 60 (15 unit tests skipped as repeats)
+     - 1,694 s
+     - Latency 64 cycles, write gap at most 86 cycles
+   * - 7
+     - ``make test BUCKET_STAGES=7 TESTS=finding7_fifo JOBS=1``
+     - Passed
+     - 211 s
+     - Latency 63, FIFO depth 128, no stall or bubble over 30,000 keys
+   * - 8
+     - ``make test BUCKET_STAGES=4 TESTS=finding7_fifo JOBS=1``
+     - Passed
+     - 168 s
+     - Latency 60, FIFO depth 64, no stall or bubble over 30,000 keys
 
 At that commit ``CI_LONG`` held only the six long scrub tests, which ran
 side by side on three jobs. The two soak tests joined it later and have not
