@@ -819,9 +819,32 @@ least time so far, by the times in ``dv/tests/durations.txt``, and writes
 each part to a folder of its own. The tests of one unit testbench go to one
 part together, so that every unit testbench is built once and only
 ``cla_tb`` is built in both parts. A test
-missing from that file counts as long as the longest one there. Lint
-runs its builds one at a time, because Verilator takes 4.7 GB on the
-``ipv6`` build.
+missing from that file counts as long as the longest one there.
+
+Lint runs its builds one at a time (``LINT_JOBS=1``), because Verilator
+needs several gigabytes on the wide builds. One ``make lint-build JOBS=1``
+per build on this release's RTL, at a load average of 16 to 20, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Build
+     - Wall time
+     - Processor time
+     - Peak memory
+   * - Default (``make lint-build``)
+     - 262 s
+     - 172 s
+     - 1.9 GB
+   * - ``ipv6``, eight trees (``make lint-build PROFILE=ipv6
+       NUM_TREES=8``)
+     - 684 s
+     - 443 s
+     - 4.6 GB
+
+The processor time is that of Verilator and slang together, and the peak is
+that of Verilator.
 
 The wall limit of a test only ends a run that hangs. The check is the
 testbench's cycle watchdog: 3,000,000 cycles unless the list gives
