@@ -120,7 +120,7 @@ all: lint test elab
 # Lint
 
 # The builds run LINT_JOBS at a time in list order, which starts the slowest.
-# Verilator needs about 4.7 GB on the ipv6 build and 1.9 GB on the default one.
+# Verilator needs about 4.6 GB on the ipv6 build and 1.9 GB on the default one.
 LINT_JOBS ?= $(JOBS)
 
 lint:
