@@ -267,7 +267,10 @@ other jobs (load average 16 to 28):
   on the same netlist then passed (+241.9 ps and +4.8 ps, 151,749 cells,
   32 minutes of flow), and so did ``make pnr-gates`` and the proofs named
   above.
-* ``make test`` was not run on the reduced build for this release. The
+* ``make test`` ran only ``builder_update_seed43`` on the reduced build and
+  this release's RTL (``make test`` with the parameters of ``PNR_BUILD``,
+  ``TESTS=builder_update_seed43`` and ``JOBS=1``), which passed in 16 s in
+  the simulator. The other tests of the list were not run on it. The
   checks of the earlier release on it (66 of 69 tests passed, ``latency``
   36 cycles, ``regs_header`` failing by design because the register header
   gives the full depths, ``ovf_directed`` failing on this build shape) are of
