@@ -793,7 +793,8 @@ few hundred keys.
 
 The rest of the list runs on the default build only, but for ``CI_LONG``
 (the long scrub tests, the long soak and the soak's second seed, which run
-in ``make release``, each long test with a short form in CI): the scrub
+in ``make release``, each long test but ``ecc_scrub_pass`` with a short
+form in CI): the scrub
 passes take about two million cycles on every build, the ring protocol sits in the
 command engine alone, the key profiles in ``cla_key`` alone, and the other
 tests check behaviour that the build parameters do not change. Every target
