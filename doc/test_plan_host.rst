@@ -189,7 +189,9 @@ run on it again. The longest gaps between landed writes were:
      - 86
      - 86
      - 78
-     - ``make test`` in CI
+     - ``make test`` in CI, and the same figures from ``make test
+       TESTS="host_write_rate host_write_rate_seed30
+       host_write_rate_seed31" JOBS=1`` on this release's RTL
    * - ``ipv4``, 1 tree, 20, 16
      - 115
      - 115
