@@ -3,10 +3,10 @@ Top-level testbench
 
 The testbench ``cla_tb`` (``dv/tb``) drives ``cla_top`` through models of the
 parser, the downstream consumer and the host, and checks every result against
-a transaction-level reference model written from :doc:`interface`. It runs in
-the simulator and in Verilator from the same sources, so it keeps to plain
-modules, tasks, classes and queues. Two limits of Verilator shape the code
-here, and the others are described in `Running in Verilator`_.
+a transaction-level reference model written from "Coloane-ACL interface
+specification". It runs in the simulator and in Verilator from the same
+sources, so it keeps to plain modules, tasks, classes and queues. Two
+limits of Verilator shape the code here, and the others are described in `Running in Verilator`_.
 Where it does not inline a task that waits, it refuses the task's ``ref``
 arguments (``IMPURE``), so such a task passes its queues back as ``output``
 (``host_twelve_both``). An associative array that a forked process reads lives in the
@@ -142,7 +142,8 @@ since a counter error sets it). The counter model then checks the hit field
 and the error bit. Back-to-back ``COMMIT`` descriptors are therefore legal.
 
 A test may also rewrite a shared action record while keys of the live
-generation read it, which :doc:`interface` allows with either record seen.
+generation read it, which "Coloane-ACL interface specification" allows with
+either record seen.
 It puts the new record in ``sb.in_place_record`` under the action index and
 a cycle in ``sb.in_place_until``. A key accepted up to that cycle may show
 the epoch's record or the new one, and a later key only the new one.
@@ -200,31 +201,46 @@ counter open a read in the counter model. The completion of a ``CTR_RD`` is
 checked by the counter model, other completions must be zero above the
 status except the ECC flags of ``TBL_RD``.
 
-======================================  ======================================
-Task or variable                        Use
-======================================  ======================================
-``start_up()``                          Reset, wait for the memory clear, set
-                                        up both rings, ``FAIL_ACTION`` and
-                                        ``FAIL_COUNTER``
-``arm_inject(value)``                   Write ``ECC_INJECT``; the model gives
-                                        it to the next executed write or
-                                        ``CTR_RD``
-``ring_submit(desc)``                   Place one descriptor, waiting for room
-``submit_text(line)``                   The same from one line of text form
-``ring_doorbell()``                     Write ``CMD_PROD``
-``ring_wait_idle()``                    Wait until every descriptor has its
-                                        completion
-``cpl_expect``                          Completions still expected, oldest
-                                        first; a test that retries a
-                                        descriptor after a halt puts it back
-``cpl_log``                             Every completion word seen
-``cpl_hold``                            Stop consuming completions (full
-                                        completion ring)
-``csr_write()``, ``csr_read()``,        CSR access; the first two check for
-``csr_expect()``, ``u_csr.write()``,    an OKAY response, the last two return
-``u_csr.read()``                        the response
-``check(ok, what)``                     Count a check, and a failure if not ok
-======================================  ======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 38 38
+
+   * - Task or variable
+     - Use
+   * - ``start_up()``
+     - Reset, wait for the memory clear, set
+       up both rings, ``FAIL_ACTION`` and
+       ``FAIL_COUNTER``
+   * - ``arm_inject(value)``
+     - Write ``ECC_INJECT``; the model gives
+       it to the next executed write or
+       ``CTR_RD``
+   * - ``ring_submit(desc)``
+     - Place one descriptor, waiting for room
+   * - ``submit_text(line)``
+     - The same from one line of text form
+   * - ``ring_doorbell()``
+     - Write ``CMD_PROD``
+   * - ``ring_wait_idle()``
+     - Wait until every descriptor has its
+       completion
+   * - ``cpl_expect``
+     - Completions still expected, oldest
+       first; a test that retries a
+       descriptor after a halt puts it back
+   * - ``cpl_log``
+     - Every completion word seen
+   * - ``cpl_hold``
+     - Stop consuming completions (full
+       completion ring)
+   * - ``csr_write()``, ``csr_read()``,
+       ``csr_expect()``, ``u_csr.write()``,
+       ``u_csr.read()``
+     - CSR access; the first two check for
+       an OKAY response, the last two return
+       the response
+   * - ``check(ok, what)``
+     - Count a check, and a failure if not ok
 
 A command-engine test is a task in ``cla_tests_host.sv`` named in
 ``run_host_test``. To halt and restart the ring, a test expects the failing
@@ -729,23 +745,32 @@ build of eight trees at the default depths is linted and read by synthesis
 lint but not simulated in CI, because the largest corner build has its layout
 and tree count at the largest depths.
 
-=====================================  ==========================================
-Build                                  List in CI
-=====================================  ==========================================
-ipv4, 4 trees, 12 levels, 8 stages     Whole list but the Makefile's
-                                       ``CI_LONG``
-ipv4, 1 tree, 20 levels, 16 stages     Short list, the depth list below and
-                                       unit tests but four tree tests
-ipv6, 8 trees, 12 levels, 8 stages     Not simulated in CI (lint and synthesis
-                                       lint only)
-min, 1 tree, 4 levels, 2 stages,       Short list, ``commit_both_live`` and unit
-no overflow bank                       tests
-ipv4, 8 trees, 512 overflow entries    Short list but ``latency``,
-                                       ``ovf_directed`` and unit tests but four
-                                       tree tests
-ipv6, 8 trees, 20 levels, 16 stages    ``four_rule``, ``latency`` and unit
-                                       tests but four tree tests
-=====================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 37 42
+
+   * - Build
+     - List in CI
+   * - ipv4, 4 trees, 12 levels, 8 stages
+     - Whole list but the Makefile's
+       ``CI_LONG``
+   * - ipv4, 1 tree, 20 levels, 16 stages
+     - Short list, the depth list below and
+       unit tests but four tree tests
+   * - ipv6, 8 trees, 12 levels, 8 stages
+     - Not simulated in CI (lint and synthesis
+       lint only)
+   * - min, 1 tree, 4 levels, 2 stages,
+       no overflow bank
+     - Short list, ``commit_both_live`` and unit
+       tests
+   * - ipv4, 8 trees, 512 overflow entries
+     - Short list but ``latency``,
+       ``ovf_directed`` and unit tests but four
+       tree tests
+   * - ipv6, 8 trees, 20 levels, 16 stages
+     - ``four_rule``, ``latency`` and unit
+       tests but four tree tests
 
 The short list is ``four_rule``, ``random_lookup`` and ``latency``, which
 walk every tree and bucket stage and check the pipeline length. The build of
@@ -768,7 +793,8 @@ few hundred keys.
 
 The rest of the list runs on the default build only, but for ``CI_LONG``
 (the long scrub tests, the long soak and the soak's second seed, which run
-in ``make release``, each long test with a short form in CI): the scrub
+in ``make release``, each long test but ``ecc_scrub_pass`` with a short
+form in CI): the scrub
 passes take about two million cycles on every build, the ring protocol sits in the
 command engine alone, the key profiles in ``cla_key`` alone, and the other
 tests check behaviour that the build parameters do not change. Every target
@@ -794,9 +820,32 @@ least time so far, by the times in ``dv/tests/durations.txt``, and writes
 each part to a folder of its own. The tests of one unit testbench go to one
 part together, so that every unit testbench is built once and only
 ``cla_tb`` is built in both parts. A test
-missing from that file counts as long as the longest one there. Lint
-runs its builds one at a time, because Verilator takes 4.7 GB on the
-``ipv6`` build.
+missing from that file counts as long as the longest one there.
+
+Lint runs its builds one at a time (``LINT_JOBS=1``), because Verilator
+needs several gigabytes on the wide builds. One ``make lint-build JOBS=1``
+per build on this release's RTL, at a load average of 16 to 20, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Build
+     - Wall time
+     - Processor time
+     - Peak memory
+   * - Default (``make lint-build``)
+     - 262 s
+     - 172 s
+     - 1.9 GB
+   * - ``ipv6``, eight trees (``make lint-build PROFILE=ipv6
+       NUM_TREES=8``)
+     - 684 s
+     - 443 s
+     - 4.6 GB
+
+The processor time is that of Verilator and slang together, and the peak is
+that of Verilator.
 
 The wall limit of a test only ends a run that hangs. The check is the
 testbench's cycle watchdog: 3,000,000 cycles unless the list gives
@@ -840,11 +889,15 @@ Only in ``make release``
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These checks left ``.ci/run`` for its time limit and run in ``make
-release`` before each release. The six long scrub tests (the Makefile's
-``CI_LONG``) run on the default build, and ``.ci/run`` leaves them out of
-that build's list. Each of them but ``ecc_scrub_pass`` has a short form in
-the CI list with the same seed and a shorter run. None of the checks
-measures a target of the requirements.
+release`` before each release. The eight tests of the Makefile's
+``CI_LONG`` run on the default build, and ``.ci/run`` leaves them out of
+that build's list: the six long scrub tests, the long soak
+(``soak_mix_long``) and the soak's second seed (``soak_mix_seed2``). Each
+long scrub test but ``ecc_scrub_pass`` has a short form in the CI list with
+the same seed and a shorter run, and ``soak_mix`` in CI is a shorter run of
+the long soak's test on another seed. None of the checks measures a target
+of the requirements. ``make synth``, ``make test-full`` and ``make
+formal-top`` are targets of their own and are not part of ``make release``.
 
 ====  =======================================  ==========================================
 Part  Build                                    What runs
@@ -903,12 +956,53 @@ Part  Result                       Wall time   Figures
 ====  ===========================  ==========  ============================================
 
 Part 4 was still running when this page was written, about 90 minutes
-after the start, so parts 4 to 8 have no result on this RTL yet. The
-figures of part 4 come from the tests that had ended. Its ``latency``
-test had not ended, so the latency of the largest corner build was not
-measured in this run.
+after the start, and the run was stopped there. The figures of part 4 come
+from the tests that had ended. Its ``latency`` test had not ended, so the
+latency of the largest corner build was not measured in this run, and the
+rest of part 4 has no result on this RTL.
 
-The six tests of ``CI_LONG`` ran side by side on three jobs.
+Parts 5 to 8 were then run on their own, one after another, each with the
+build and the test list that ``make release`` gives it, with ``JOBS=1``
+instead of three jobs. They ran on this release's RTL, which has not
+changed since commit ``4360fae``, at a load average of 16 to 20. The wall
+time is the one the runner printed, without the table builder's cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 22 10 28
+
+   * - Part
+     - Command
+     - Result
+     - Wall time
+     - Figures
+   * - 5
+     - ``make test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2
+       OVF_ENTRIES=0 TESTS="<short release list> commit_both_live unit:*"
+       SKIP=ovf_directed SKIP_REPEATS=1 JOBS=1``
+     - Passed, 75 of 75 (``ovf_directed`` left out)
+     - 465 s
+     - Latency 34 cycles, write gap at most 66 cycles
+   * - 6
+     - ``make test NUM_TREES=8 OVF_ENTRIES=512 TESTS="<short release list>
+       unit:*" SKIP_REPEATS=1 JOBS=1``
+     - Passed, 60 of 60 (15 unit tests skipped as repeats)
+     - 1,694 s
+     - Latency 64 cycles, write gap at most 86 cycles
+   * - 7
+     - ``make test BUCKET_STAGES=7 TESTS=finding7_fifo JOBS=1``
+     - Passed
+     - 211 s
+     - Latency 63, FIFO depth 128, no stall or bubble over 30,000 keys
+   * - 8
+     - ``make test BUCKET_STAGES=4 TESTS=finding7_fifo JOBS=1``
+     - Passed
+     - 168 s
+     - Latency 60, FIFO depth 64, no stall or bubble over 30,000 keys
+
+At that commit ``CI_LONG`` held only the six long scrub tests, which ran
+side by side on three jobs. The two soak tests joined it later and have not
+run in ``make release``.
 
 =======================  ===========================  ====  =======  =========  =====================================
 Test                     Short form in CI             Seed  Result   Wall time  Figures
