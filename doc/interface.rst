@@ -1007,8 +1007,10 @@ every root is invalid, and no port accepts a transfer: ``o_key_tready``,
 
 In the first cycle after reset the CSR port answers. Every table unit clears
 its SRAMs (and the overflow bank its entries) to zero data with good check
-bits, all in parallel; this takes
-8,192 cycles plus a few. ``STATUS.CLEAR_DONE`` and ``INT_STATUS.CLEAR_DONE``
+bits, all in parallel. This takes one cycle per word of the build's deepest
+memory plus a few: 8,192 cycles plus a few on the default build, and 24,576
+plus a few on the ``min`` corner build, whose bucket memories have 24,576
+words. ``STATUS.CLEAR_DONE`` and ``INT_STATUS.CLEAR_DONE``
 are set when it ends. Until then the key port is not ready and the engine
 fetches nothing. A reset in mid-traffic drops every key in flight and every
 result not yet delivered, every descriptor not yet completed, and every table

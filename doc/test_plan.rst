@@ -1161,7 +1161,7 @@ failed on the check written for the case.
 
 The tests passed on three builds, each in one run of ``make test
 TESTS="<the five tests>" JOBS=1`` with the build's parameters on the command
-line, and ``reset_one_cycle`` failed in a run of its own with
+line, and ``reset_one_cycle`` in a run of its own with
 ``reset_while_halted`` (``make test TESTS="reset_one_cycle
 reset_while_halted" JOBS=1``). The cycles are those of the whole run, of which the memory clear
 after reset (two in ``reset_while_halted``) is the larger part: 8,192
@@ -1182,33 +1182,35 @@ Test                         Default build           ``NUM_TREES=1``         ``P
 ``shared_write_flags``       11,327 cycles, 91 s     11,005 cycles, 34 s     26,898 cycles, 19 s
 ``reset_while_halted``       19,933 cycles, 78 s     20,093 cycles, 45 s     52,807 cycles, 36 s
 ``ring_size_below_two``      11,367 cycles, 66 s     11,431 cycles, 42 s     27,655 cycles, 20 s
-``reset_one_cycle``          fails (known), 101 s    not run                 fails (known), 52,870
-                                                                             cycles, 28 s
+``reset_one_cycle``          passes (below)          not run                 passes (below)
 ===========================  ======================  ======================  ======================
 
-``reset_one_cycle`` fails on the default and the ``min`` corner build and
-is listed in ``dv/tests/known_failures.txt``. Every check of the testbench
-passes, and concurrent assertions of the RTL fail at the edge after the
-reset: ``a_res_hold`` of ``cla_top``, ``a_res_stable`` of ``cla_res``, the
-``clear_done`` assertions of ``cla_tree``, ``cla_bkt`` and ``cla_ovf``,
-``a_wide_step`` of ``cla_csr_events`` and ``a_entry_hold`` of
-``cla_csr_log``. The testbench lowers ``i_rst_n`` right after a rising edge
-and raises it right after the next one, like every other input, so the
-block samples it low at exactly one edge. The interface specification sets
-no least length for a reset. Our reading is that these assertions are disabled by ``i_rst_n`` as
-it stands when they are evaluated, which is already high again in the
-cycle of that edge, so they check the step from the last value before the
-reset to the reset value. The RTL has not been changed for it. It was found
-by seed 201 of ``reset_while_halted`` on the ``min`` corner build, which
-then drew resets of 1 to 8 cycles. ``ecc_scrub_reset`` draws resets of 1 to
-8 cycles too and would meet the same assertions on a seed that draws one.
+``reset_one_cycle`` failed at first on the default and the ``min`` corner
+build. Every check of the testbench passed, and concurrent assertions of the
+RTL failed at the edge after the reset: ``a_res_hold`` of ``cla_top``,
+``a_res_stable`` of ``cla_res``, the ``clear_done`` assertions of
+``cla_tree``, ``cla_bkt`` and ``cla_ovf``, ``a_wide_step`` of
+``cla_csr_events`` and ``a_entry_hold`` of ``cla_csr_log``. The testbench
+lowers ``i_rst_n`` right after a rising edge and raises it right after the
+next one, like every other input, so the block samples it low at exactly one
+edge, and the interface specification sets no least length for a reset.
+These assertions are next-cycle checks (``|=>``) with ``disable iff
+(!i_rst_n)``. An attempt started at the edge that samples the reset low was
+not disabled, because the reset was high again when it was evaluated, so
+it checked the step from the last value before the reset to the reset
+value. Every next-cycle check of the RTL now also needs ``i_rst_n`` sampled
+high at its start. The logic did not change. With that, ``make test
+TESTS="reset_one_cycle reset_while_halted ecc_scrub_reset four_rule"``
+passes on the default and the ``min`` corner build, and the test left the
+known failures. It was found by seed 201 of ``reset_while_halted`` on the
+``min`` corner build, which then drew resets of 1 to 8 cycles.
 
 ``ring_enable_pause`` stopped mid-round in 5, 5 and 4 of its six rounds
 (``MEASURE ring_pause_partial``). Seeds 201 and 202 of each test, from a
 list of their own (``make test TEST_LIST=<list>``), passed on the default
 build, with seed 201 alone for ``reset_while_halted``. On the ``min`` corner
 build the same seeds passed but seed 201 of ``reset_while_halted``, which
-drew the reset of one cycle described above. On the default build none of the tests
+drew the reset of one cycle described above, before the assertion change. On the default build none of the tests
 stays under 30 s of wall time on a machine this loaded. Run alone at a load
 average of 15 to 17, compile included, ``ring_size_below_two`` took 92 s and
 ``four_rule`` 123 s.
