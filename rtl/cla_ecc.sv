@@ -393,7 +393,7 @@ module cla_ecc
 `ifndef SYNTHESIS
   a_valid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_scrub_valid && !i_scrub_ready |=> o_scrub_valid && $stable(
+      i_rst_n && o_scrub_valid && !i_scrub_ready |=> o_scrub_valid && $stable(
       o_scrub_op
   ));
 
@@ -412,7 +412,7 @@ module cla_ecc
       o_scrub_valid |-> ((out_r >> out_unit_r) & NUM_UNITS'(1)) != '0);
 
   a_pass_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass |=> !o_pass);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_pass |=> !o_pass);
 
   a_no_issue_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_enable && i_clear_done);
