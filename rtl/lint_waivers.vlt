@@ -7,3 +7,7 @@ lint_off -rule DECLFILENAME -file "rtl/pkg/cla_layout_*.sv" -match "*cla_layout_
 // The packages hold the widths and sizes of the whole block, and not every
 // build uses each of them. An unused package constant carries no logic.
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/*.sv"
+
+// The overflow entry has no reset, so its copy check waits for the first
+// edge through a simulation-only flag that starts at zero.
+lint_off -rule PROCASSINIT -file "rtl/cla_ovf_entry.sv" -match "*copy_loaded*"
