@@ -263,8 +263,9 @@ only +42.3 ps, where the bank group had +296.3 ps in attempt 2 of the round
 before. The layout estimate meets the clock (+6 ps).
 The build has 1,386,547 cells, 281,360 registers and an area of
 1,089,815 um\ :sup:`2`, and the run took 614 s of processor time and
-25 minutes of wall time at a peak of 4.0 GB. The scrubber's RTL was not changed in this round, so this path
-has had no attempt on the release RTL.
+25 minutes of wall time at a peak of 4.0 GB. The scrubber's RTL was not
+changed in that round. Attempt 2 at the path is described under
+`Scrubber pick`_, and with it build 2 meets the clock.
 
 These checks passed on the RTL of this change:
 
@@ -288,6 +289,169 @@ These checks passed on the RTL of this change:
 
 The rest of ``make test``, ``make lint`` on the other shipped builds,
 ``make coverage`` and ``make pnr`` were not run on this change.
+
+Scrubber pick
+-------------
+
+The scrubber's walkers share one path to ``cla_gen``, and a round-robin pick
+over the units decides which walker's word goes next. In the release RTL the
+pick ran from ``last_grant_r`` through two chains of single bits (the units
+after the last grant, then the first request among them) into the output
+register, and the enable at its end (``load``, 58 loads) also took
+``i_scrub_ready`` through ``issue``. On build 2 that is the -239.6 ps path
+above. The first attempt, the two steps under Scrubber step in
+`Largest builds`_, replaced the chains with a prefix OR and passed build 2,
+but it failed the default build from ``waiting_r`` to ``word_r``, through
+the pass end that reloaded the word of every walker.
+
+The second attempt changes the structure, so that the pick, the scrub return
+and ``i_scrub_ready`` each end on a few registers and no wide enable follows
+the pick. It has these parts:
+
+* The pick is made one cycle ahead into a one-hot register (``pick_r``),
+  from the walkers' registers. When the held pick loads, the next pick
+  leaves that unit out and starts above it. Both outcomes of the load are
+  worked out side by side with the prefix OR of the first attempt, and
+  ``load`` only selects one of them.
+* A walker whose scrub returns uncancelled counts as a request in the cycle
+  of the return, so the round trip of a scrub keeps its length. The return
+  does not go through the round-robin logic. It takes the pick over from the
+  waiting walkers only if none of them comes before it in turn, which is a
+  compare of the returned unit with the bids and the mask.
+* A loaded pick enters an output queue of two entries, and its word is
+  selected from ``word_r`` by ``pick_r`` at that point. ``load`` needs a
+  free entry at the start of the cycle (``count_r``), so it depends on
+  registers only. ``i_scrub_ready`` reaches only the read pointer, the
+  count, ``out_valid_r`` and the spacing count ``hold_r``. The second entry
+  keeps one offer per cycle going.
+* Every walker keeps its next word in a register (``step_r``) and wraps to
+  its first word after its last one. A return then only selects which
+  ``word_r`` loads.
+* The pass end is a register (``pass_end_r``), which drives ``o_pass`` and
+  the ``waiting_r`` bits only. The walkers have already wrapped, so it no
+  longer reloads ``word_r``. It is not set in the cycle of the restart, so
+  a pass counts once.
+
+The order of words within each unit, one scrub in flight per unit, the
+cancel rule, the spacing of two issues by ``INTERVAL``, ``SCRUB_POS``, the
+pass count and the pass pulse are as before. A cancelled scrub is offered
+again one cycle later than before, because its walker only bids from the
+next cycle, and the restart at the end of a pass takes two cycles more.
+The unit test ``ecc_pass_time`` measures the same pass times as on the
+release RTL, 192,625 cycles with no keys and 2,454,940 cycles with keys in
+119 of 120 cycles, so the figures of section "Scrubbing" of the interface
+specification still hold.
+
+The runs below are ``make synth JOBS=2``, one at a time, on a machine
+shared with other jobs. Build 2 is ``make synth PROFILE=min NUM_TREES=8
+NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=512`` and the default build is
+``make synth``. "First form" is a run of build 2 on an earlier form of the
+second attempt, described after the tables.
+
+=========================================  ======================  ======================  ======================
+Figure                                     Build 2, first form     Build 2                 Default
+=========================================  ======================  ======================  ======================
+Cells                                      1,393,667               1,391,903               1,352,823
+Registers                                  281,846                 281,847                 253,467
+Area                                       1,090,381 um\ :sup:`2`  1,090,278 um\ :sup:`2`  1,119,086 um\ :sup:`2`
+Worst setup slack, layout estimate         +42 ps                  +2 ps                   +4 ps
+Worst setup slack, ideal clock             -25.1 ps                +75.3 ps                -119.3 ps
+Total negative slack, ideal clock          -97.6 ps                0 ps                    -6,767.4 ps
+Failing endpoints, ideal clock             7                       0                       192
+Wall time                                  25 min                  38 min                  23 min
+=========================================  ======================  ======================  ======================
+
+The worst slack of each register group, with ideal clocks:
+
+=========================================  ===========  ===========  ===========
+Group                                      Build 2,     Build 2      Default
+                                           first form
+=========================================  ===========  ===========  ===========
+Tree level, cycle 1 (read, syndrome)       +172.5 ps    +171.3 ps    +123.0 ps
+Tree level, cycle 2 (correct, count, add)  +117.6 ps    +146.4 ps    +61.5 ps
+Tree level, cycle 3 (child select)         +274.9 ps    +307.6 ps    +206.2 ps
+Tree leaf                                  +495.4 ps    +536.3 ps    +548.6 ps
+Tree access register                       +350.6 ps    +290.7 ps    +221.1 ps
+Bucket stage, cycle 1 (read, syndrome)     +309.4 ps    +268.8 ps    +205.1 ps
+Bucket stage, cycle 2 (correct, compare)   +391.5 ps    +475.7 ps    +452.1 ps
+Bucket stage, cycle 3 (match, merge)       +295.7 ps    +232.8 ps    +111.8 ps
+Bucket unit, other                         +118.2 ps    +136.8 ps    +111.8 ps
+Command engine, fetch address add          +192.0 ps    +175.6 ps    +174.6 ps
+Command engine, completion address adds    +587.9 ps    +490.7 ps    +201.4 ps
+Command engine, readback page              +625.8 ps    +594.9 ps    +636.5 ps
+Command engine, any                        +133.8 ps    +105.1 ps    -119.3 ps
+Key extractor                              +768.7 ps    +711.0 ps    +637.3 ps
+Generation unit                            +35.2 ps     +75.3 ps     +432.4 ps
+Resolver                                   +182.3 ps    +159.0 ps    +232.4 ps
+Overflow bank                              +196.6 ps    +154.3 ps    +111.9 ps
+Counters                                   +218.5 ps    +206.0 ps    +189.7 ps
+Scrubber                                   -25.1 ps     +218.3 ps    +267.7 ps
+Register block                             +205.3 ps    +228.7 ps    +28.6 ps
+=========================================  ===========  ===========  ===========
+
+Build 2 now meets the clock by both figures. Its scrubber group has
++218.3 ps, from ``o_scrub_done_valid`` of ``cla_gen`` to ``pick_r``, which
+is the scrub return taking the pick. Its worst path overall is inside the
+generation unit (``report_last_r``, +75.3 ps), which this change did not
+touch and which had +35.2 ps in the first form's run. The layout estimate
+has only +2 ps, on a path of the resolver from the action RAM to
+``ctr_failed_r``. The read pointer of the output queue now starts the worst
+paths of two groups, into the access registers of the tree (+290.7 ps) and
+of a bucket unit (+136.8 ps), because it selects the offered entry in front
+of ``cla_gen``. The wall time of 38 minutes is that of a machine that also
+ran our simulations and lint, and the processor time and peak memory of the
+build 2 runs were not kept.
+
+The default build meets the clock by the layout estimate (+4 ps) but not
+with ideal clocks, and ``make synth`` fails on it. No failing path is in the
+scrubber, whose group has +267.7 ps (from ``clear_done_r`` of the counters
+through ``load`` to ``pick_r``), against +226.4 ps on the release RTL. All
+192 failing endpoints are in the command engine: 191 from ``wait_head_r`` of
+the completion unit to ``entry_cpl_r`` (down to -119.3 ps) and one from
+``hdr_r`` of the executor to ``page_next_r`` (-22.2 ps). The worst of them
+passes four nets of 81 to 103 loads, each on one gate, the kind of path
+whose slack moves by 100 ps or more between runs (see `Largest builds`_).
+This change did not touch the command engine, and the same group had
++103.1 ps in the run on the release RTL under
+`Overflow bank correction`_, made with ``JOBS=3``. The run took 883 s of
+processor time at a peak of 3.9 GB.
+
+The first form of the second attempt took the return through the
+round-robin logic and selected the pick's word from the walkers after it.
+It missed the clock on build 2 by 25.1 ps at 7 endpoints, all from
+``o_scrub_done_valid`` to ``pick_word_r``, where the decode of the returned
+unit took about 700 ps and the picked bit drove 27 loads. The final form
+above keeps the return off the round-robin logic and selects the word at
+the load, from ``pick_r``. A still earlier form let the returned walker bid
+only from the cycle after its return. It was not synthesized, because the
+extra cycle in every round trip made the pass with no keys 204,890 cycles
+in ``ecc_pass_time``, above the test's bound of 204,580 (ten cycles for each
+word of the longest walk).
+
+These checks were run on the final RTL:
+
+* ``make lint``, which passes on the four shipped builds;
+* ``make test TESTS="unit:ecc* unit:gen*"``, 22 tests, with the pass times
+  of ``ecc_pass_time`` given above;
+* ``make test TESTS="ecc_scrub_reset ecc_scrub_part_early
+  ecc_scrub_words_early ecc_scrub_rate_short ecc_scrub_race_early
+  scrub_action_race_short scrub_host_race scrub_host_race_seed90 ecc_burst
+  four_rule latency"`` on the default build, 11 tests, among them every
+  scrubber test of the CI list. ``latency`` measures 64 cycles and
+  ``ecc_scrub_rate_short`` 0 stalls and 0 result bubbles;
+* ``make test PROFILE=min NUM_TREES=8 NODE_STAGES=4 BUCKET_STAGES=2
+  OVF_ENTRIES=512 TESTS="four_rule latency ecc_scrub_reset"``, whose three
+  tests pass (``latency`` at 34 cycles). The target itself fails on this
+  build, because the table builder cannot make two of its cases there
+  (``wildcard_push`` finds no table that puts the wildcard beside a
+  depth-one leaf, and a rebuild of tree 7 leaves the bank full). The
+  builder does not depend on the RTL;
+* ``MUTANT_UNITS=ecc make mutants``, whose two rows moved with their lines
+  (m029 and m030, both killed by ``ecc_walk``).
+
+The long scrub tests (``make ci-long`` lists them), the rest of
+``make test``, ``make formal``, ``make elab``, ``make coverage`` and
+``make pnr`` were not run on this change.
 
 Largest builds
 --------------
@@ -466,7 +630,9 @@ Scrubber step
   units after the last grant, and then the first request among them. The pick
   and the mask for the next round now come from one prefix OR of log depth,
   and the register keeps the mask (``after_grant_r``) instead of the last
-  grant. Attempt 2 has +175.6 ps in the scrubber.
+  grant. Attempt 2 has +175.6 ps in the scrubber. Both steps were taken
+  back out (see Default build and the scrubber below). A later attempt,
+  which holds on both builds, is described under `Scrubber pick`_.
 
 Ports, latency and tests
   No port, latency or value at a port changed, so the specification is
