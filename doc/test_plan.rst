@@ -639,36 +639,73 @@ back the old corrected word, and both checks would fail.
 
 The list runs the test on seed 87. For the finding below we ran further
 seeds, each from a list of its own that holds the test's line under that
-seed (``ecc_scrub_race_seed351 top 351 +MAX_CYCLES=4000000``), with ``make
-test TEST_LIST=<list> TEST_TIMEOUT=2400`` and one job, one list of each
-build at a time. We planned seeds 351 to 400 on the 20-level build and 301
-to 350 on the default build. On a machine loaded by other jobs a seed took
-229 to 893 s on the 20-level build and 551 to 1,278 s on the default build,
-so only the seeds in the table ran, and 35 and 40 of the planned seeds did
-not. The rows of this release ran on its RTL before the overflow bank came
-to compare from a corrected copy, which this test, with no overflow rule,
-does not reach through a lookup. The earlier
-rows ran before the bucket unit got an access address per RAM, which lies
-on the path of a visibility scrub, and before the bank and RAM wrapper
-changes of this release.
+seed (``ecc_scrub_race_seed366 top 366 +MAX_CYCLES=4000000``), with ``make
+test TEST_LIST=<list> TEST_TIMEOUT=2400 JOBS=1 TEST_DIR=<folder>`` and the
+build's parameters on the command line. Each list ran in a test folder of
+its own, so that two could run side by side, two or three lists at a time.
+Note that ``TEST_TIMEOUT`` does not bound this test: the Makefile takes a
+top-level test's wall limit from its cycle budget, 53,334 s here, and no
+run came near it.
 
-=========================  ==========  ================  =====================
-Build                      RTL         Seeds             Result
-=========================  ==========  ================  =====================
-1 tree, 20 levels,         this        351 to 365        15 passed
-16 stages                  release
-Default                    this        301 to 310        10 passed
-                           release
-1 tree, 20 levels,         earlier     87, 201 to 249    49 passed, seed 223
-16 stages                                                timed out
-Default                    earlier     301 to 340        40 passed
-=========================  ==========  ================  =====================
+The table gives every seed run so far. "Current" is the RTL of this
+release before its change of the assertions for a reset of one cycle (see
+"Ring control, reads under the interlock and reset state"), which adds a
+condition to simulation checks and changes no logic. "Before the bank
+copy" is the RTL before the overflow bank came to compare from a corrected
+copy, which this test, with no overflow rule, does not reach through a
+lookup. "Earlier" is the RTL before the bucket unit got an access address
+per RAM, which lies on the path of a visibility scrub. The last row ran on
+the second attempt at the scrubber's pick (section "Largest builds" of the
+timing page), which did not land in this release. Seeds of the current
+RTL took 93 to 552 s each, on a machine whose load average went from 4
+to 20.
 
-Every run of this release wrote all four targets with the walk within two
-words of them (``MEASURE scrub_race_near 4``), started once and printed no
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 22 26
+
+   * - Build
+     - RTL
+     - Seeds
+     - Result
+   * - 1 tree, 20 levels, 16 stages
+     - current
+     - 366 to 400
+     - 35 passed
+   * - Default
+     - current
+     - 311 to 350
+     - 40 passed
+   * - 1 tree, 20 levels, 16 stages
+     - before the bank copy
+     - 351 to 365
+     - 15 passed
+   * - Default
+     - before the bank copy
+     - 301 to 310
+     - 10 passed
+   * - 1 tree, 20 levels, 16 stages
+     - earlier
+     - 87, 201 to 249
+     - 49 passed, seed 223 timed out
+   * - Default
+     - earlier
+     - 301 to 340
+     - 40 passed
+   * - 1 tree, 20 levels, 16 stages
+     - second scrubber attempt
+     - 401 to 450
+     - SEEDSNEW
+
+So each build has passed 50 seeds on the RTL of this release and of the
+one before it, with no failure, 35 and 40 of them on the current RTL.
+
+Every run of the current and the bank-copy RTL wrote all four targets with
+the walk within two words of them (``MEASURE scrub_race_near 4``), started once and printed no
 simulator fault. Seed 351 ran in a list of all 50 seeds on two jobs, which
 we stopped after its run had printed its pass line, to run the two builds
-side by side. The others ran one seed to a list.
+side by side. Seeds 341 to 350 ran in one list of ten on two jobs. The
+others ran one seed to a list.
 
 Seed 223 timed out because the simulator met an internal fault three
 minutes into the run and started it again from time 0 in a much slower

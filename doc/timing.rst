@@ -264,8 +264,9 @@ before. The layout estimate meets the clock (+6 ps).
 The build has 1,386,547 cells, 281,360 registers and an area of
 1,089,815 um\ :sup:`2`, and the run took 614 s of processor time and
 25 minutes of wall time at a peak of 4.0 GB. The scrubber's RTL was not
-changed in that round. Attempt 2 at the path is described under
-`Scrubber pick`_, and with it build 2 meets the clock.
+changed in that round. A second attempt at the path, under
+`Scrubber pick`_, meets the clock on build 2 but was not taken into this
+release, so this figure stands.
 
 These checks passed on the RTL of this change:
 
@@ -292,6 +293,12 @@ The rest of ``make test``, ``make lint`` on the other shipped builds,
 
 Scrubber pick
 -------------
+
+This section describes a second attempt at the scrubber path of build 2.
+It met the clock on build 2, but with it the default build missed the clock
+in the command engine, so it is not in this release's RTL, and the
+figures of the release are those of `Overflow bank correction`_ and of
+build 2 above.
 
 The scrubber's walkers share one path to ``cla_gen``, and a round-robin pick
 over the units decides which walker's word goes next. In the release RTL the
@@ -452,6 +459,17 @@ These checks were run on the final RTL:
 The long scrub tests (``make ci-long`` lists them), the rest of
 ``make test``, ``make formal``, ``make elab``, ``make coverage`` and
 ``make pnr`` were not run on this change.
+
+``ecc_scrub_race`` passed seeds 401 to 450 on the 20-level build with this
+change (see the test plan, section "Scrub and host write race").
+
+We did not take the change into this release. The default build is the
+product, and with the change ``make synth`` fails on it, while on the
+release RTL it passes and build 2 fails. The command engine's path needs a
+fix of its own first (the four nets of 81 to 103 loads from ``wait_head_r``
+of the completion unit), and then the scrubber change needs the runs listed
+above as not run. After two attempts at the scrubber path the miss of build
+2 is listed with its figure in the README's known issues.
 
 Largest builds
 --------------
@@ -631,8 +649,8 @@ Scrubber step
   and the mask for the next round now come from one prefix OR of log depth,
   and the register keeps the mask (``after_grant_r``) instead of the last
   grant. Attempt 2 has +175.6 ps in the scrubber. Both steps were taken
-  back out (see Default build and the scrubber below). A later attempt,
-  which holds on both builds, is described under `Scrubber pick`_.
+  back out (see Default build and the scrubber below). A later attempt is
+  described under `Scrubber pick`_.
 
 Ports, latency and tests
   No port, latency or value at a port changed, so the specification is
