@@ -695,7 +695,7 @@ to 20.
    * - 1 tree, 20 levels, 16 stages
      - second scrubber attempt
      - 401 to 450
-     - SEEDSNEW
+     - 50 passed
 
 So each build has passed 50 seeds on the RTL of this release and of the
 one before it, with no failure, 35 and 40 of them on the current RTL.
