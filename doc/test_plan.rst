@@ -1247,8 +1247,8 @@ known failures. It was found by seed 201 of ``reset_while_halted`` on the
 list of their own (``make test TEST_LIST=<list>``), passed on the default
 build, with seed 201 alone for ``reset_while_halted``. On the ``min`` corner
 build the same seeds passed but seed 201 of ``reset_while_halted``, which
-drew the reset of one cycle described above, before the assertion change. On the default build none of the tests
-stays under 30 s of wall time on a machine this loaded. Run alone at a load
+drew the reset of one cycle described above, before the assertion change.
+On the default build none of the tests stays under 30 s of wall time on a machine this loaded. Run alone at a load
 average of 15 to 17, compile included, ``ring_size_below_two`` took 92 s and
 ``four_rule`` 123 s.
 
@@ -1257,11 +1257,11 @@ prints ``MEASURE memory_clear_cycles``, the first poll that saw
 ``CLEAR_DONE``. It printed 8,202 on the default build and 24,579 on the
 ``min`` corner build (``make test TESTS=reset_while_halted`` with each
 build's parameters). Section "Reset and memory clear" of the interface
-specification gives 8,192 cycles plus a few. The clear evidently runs one
-word per cycle through the deepest memory, which on that build is a bucket
-stage of 24,576 words, so the text holds only for builds of at most 8,192
-buckets. No check is made of the figure, because the text gives no bound for
-"a few".
+specification gave 8,192 cycles plus a few. The clear runs one word per
+cycle through the deepest memory, which on that build is a bucket stage of
+24,576 words, so the specification now gives the clear as one cycle per
+word of the deepest memory plus a few. No check is made of the figure,
+because the text gives no bound for "a few".
 
 Rules of the specification that still have no test at the top level or in
 a unit testbench:
