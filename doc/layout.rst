@@ -260,6 +260,14 @@ other jobs (load average 16 to 28):
   run passed, and ``make pnr`` exited 0. It took 49 minutes of wall time:
   3 minutes of synthesis, 39 minutes of flow, 7 minutes of proofs and 1 minute
   of gate-level tests. The flow's steps peaked at 2.7 GB.
+* ``make pnr JOBS=2`` pinned to two cores, run again on the same RTL
+  before this release's changes of simulation checks: every step passed
+  again with the same figures (setup +176.0 ps at WC, hold +22.0 ps and +9.4 ps, 155,642 cells,
+  0 DRC violations, both proofs and the planted fault, both gate-level
+  tests at 4,882 and 28,095 edges), in about 20 minutes at a load average
+  of 12 to 17 on the other cores. This release then changed only
+  assertions and one flag that only an assertion reads, and ``make pnr``
+  was not run again on it.
 * On the RTL before the overflow bank's change: ``make pnr JOBS=3`` as the
   make include stood then stopped after synthesis (the slack miss, -837.1 ps
   with ideal clocks and one command engine path at -55.6 ps), in 3 minutes.
