@@ -264,9 +264,9 @@ before. The layout estimate meets the clock (+6 ps).
 The build has 1,386,547 cells, 281,360 registers and an area of
 1,089,815 um\ :sup:`2`, and the run took 614 s of processor time and
 25 minutes of wall time at a peak of 4.0 GB. The scrubber's RTL was not
-changed in that round. A second attempt at the path, under
-`Scrubber pick`_, meets the clock on build 2 but was not taken into this
-release, so this figure stands.
+changed in that round. A second attempt at the path, described under
+`Scrubber pick`_, met the clock on build 2 but made the default build miss
+it in the command engine, so it is not in the release.
 
 These checks passed on the RTL of this change:
 
@@ -297,8 +297,8 @@ Scrubber pick
 This section describes a second attempt at the scrubber path of build 2.
 It met the clock on build 2, but with it the default build missed the clock
 in the command engine, so it is not in this release's RTL, and the
-figures of the release are those of `Overflow bank correction`_ and of
-build 2 above.
+release's figures are those of `Overflow bank correction`_ and of build 2
+above.
 
 The scrubber's walkers share one path to ``cla_gen``, and a round-robin pick
 over the units decides which walker's word goes next. In the release RTL the
@@ -416,12 +416,32 @@ through ``load`` to ``pick_r``), against +226.4 ps on the release RTL. All
 192 failing endpoints are in the command engine: 191 from ``wait_head_r`` of
 the completion unit to ``entry_cpl_r`` (down to -119.3 ps) and one from
 ``hdr_r`` of the executor to ``page_next_r`` (-22.2 ps). The worst of them
-passes four nets of 81 to 103 loads, each on one gate, the kind of path
-whose slack moves by 100 ps or more between runs (see `Largest builds`_).
+passes four nets of 81 to 103 loads, each on one gate. The slack of such
+paths has moved by 100 ps or more between runs of different RTL (see
+`Largest builds`_).
 This change did not touch the command engine, and the same group had
 +103.1 ps in the run on the release RTL under
 `Overflow bank correction`_, made with ``JOBS=3``. The run took 883 s of
 processor time at a peak of 3.9 GB.
+
+To see whether the miss belongs to the change, we ran ``make synth JOBS=2``
+once more on the release RTL, from a copy of the main branch. It gave
+exactly the figures of that earlier run: 1,355,550 cells, +82.7 ps with
+ideal clocks, +50 ps by the layout estimate, and the same slack in every
+register group (the command engine +103.1 ps). Synthesis therefore repeats
+itself on one RTL, and the runs that differed were runs of different RTL.
+The command engine's miss comes with the changed scrubber, although no
+failing path passes through it. The run took 967 s of
+processor time and 16 minutes of wall time at a peak of 4.1 GB.
+
+Because ``make synth`` fails on the default build with this change, the
+release keeps the previous scrubber and build 2 still misses the clock
+there. The best figure of build 2 is the run above, +75.3 ps with ideal
+clocks and +2 ps by the layout estimate, with +218.3 ps in the scrubber.
+Before the change can go in, the command engine's completion path (the
+nets of 81 to 103 loads behind ``wait_head_r``) needs a margin of its own,
+so that it no longer depends on how synthesis lays out the rest of the
+block.
 
 The first form of the second attempt took the return through the
 round-robin logic and selected the pick's word from the walkers after it.
@@ -459,17 +479,8 @@ These checks were run on the final RTL:
 The long scrub tests (``make ci-long`` lists them), the rest of
 ``make test``, ``make formal``, ``make elab``, ``make coverage`` and
 ``make pnr`` were not run on this change.
-
-``ecc_scrub_race`` passed seeds 401 to 450 on the 20-level build with this
-change (see the test plan, section "Scrub and host write race").
-
-We did not take the change into this release. The default build is the
-product, and with the change ``make synth`` fails on it, while on the
-release RTL it passes and build 2 fails. The command engine's path needs a
-fix of its own first (the four nets of 81 to 103 loads from ``wait_head_r``
-of the completion unit), and then the scrubber change needs the runs listed
-above as not run. After two attempts at the scrubber path the miss of build
-2 is listed with its figure in the README's known issues.
+``ecc_scrub_race`` passed seeds 401 to 450 on the 20-level build with
+this change (see the test plan, section "Scrub and host write race").
 
 Largest builds
 --------------
@@ -649,7 +660,7 @@ Scrubber step
   and the mask for the next round now come from one prefix OR of log depth,
   and the register keeps the mask (``after_grant_r``) instead of the last
   grant. Attempt 2 has +175.6 ps in the scrubber. Both steps were taken
-  back out (see Default build and the scrubber below). A later attempt is
+  back out (see Default build and the scrubber below). A second attempt is
   described under `Scrubber pick`_.
 
 Ports, latency and tests
