@@ -506,7 +506,7 @@ Verilator alike, and ``dv/tests/known_failures.txt`` lists it for builds of
 32 entries. Leaf, action and counter indices come
 from the depth defines through the testbench package (``LEAF_COUNT``,
 ``ACTION_COUNT``), and level depths and ``BUCKETS`` from the formulas of
-:doc:`interface`. Where a test names a fixed index of the full depths, it
+the "Coloane-ACL interface specification". Where a test names a fixed index of the full depths, it
 wraps the index into the smaller table (``ctr_tbl_rd`` reads counter 0x1234
 as 0x234 here) or spreads its targets over the smaller table
 (``scrub_host_race``, ``ecc_scrub_race``, ``host_write_rate``), and on a
@@ -613,39 +613,39 @@ Last measurement
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``taskset -c 2-7 make coverage
-JOBS=2`` from start to end, on the coverage build
+JOBS=4`` from start to end, on the coverage build
 (``ipv4-t1-n12-b8-o32-d292-2048-512-2048``) and the RTL of this release,
-with every test of the list. The machine was loaded by other jobs (load
-average 16 to 26). Verilator made 146 MB of C++ in 519 files from the
-instrumented ``cla_tb`` in about two minutes, and the compile at ``-O1``
-took 63 minutes on the two jobs.
+with every test of the list, on a machine that also ran a two-core
+``.ci/run`` (load average 7 to 14). The target exited 0 after 2,718 s.
 
-=========  =====  ======  ======  =============================================
-Pass       Tests  Passed  Failed  Wall time on two jobs
-=========  =====  ======  ======  =============================================
-Top-level  60     59      1       6,190 s, of which 65 minutes for the build
-                                  and 4,503 s of test time
-Unit       67     67      0       2,307 s
-=========  =====  ======  ======  =============================================
+=========  =====  ======  ========  ===========================================
+Pass       Tests  Passed  Known     Wall time on four jobs
+                          failures
+=========  =====  ======  ========  ===========================================
+Top-level  74     72      2         1,834 s with the build of the instrumented
+                                    testbench
+Unit       67     67      0         876 s
+=========  =====  ======  ========  ===========================================
 
-The failed test is ``scrub_action_race``, whose check of the two orders
-cannot pass with the 32 overflow entries of the coverage build (see
-`Coverage build`_). Its run adds no data, so the figures are those of the
-other tests. The target exited with 1 because of that test, which was
-listed in ``dv/tests/known_failures.txt`` only after the run had started,
-and ``dv/tests/coverage.py`` passed every figure and cover point. The whole
-run took 8,506 s. The longest top-level tests were ``ecc_scrub_pass``
-(1,001 s), ``ecc_scrub_part`` (820 s) and ``backpressure`` (237 s).
+The two known failures are ``scrub_action_race`` and
+``ecc_scrub_race_early``, whose checks cannot pass at the depths of the
+coverage build (see `Coverage build`_ and ``dv/tests/known_failures.txt``).
+Their runs add no data. The longest top-level tests were ``ecc_scrub_pass``
+(425 s), ``ecc_scrub_part`` (355 s) and ``ecc_scrub_race_early`` (225 s).
+Lines and branches of the unit and top-level passes alone were not worked
+out for this run. Together they give 99.6% of lines (2,729 of 2,740) and
+98.3% of branches (816 of 830), with the same points unreached as in the
+run before it.
 
-``dv/tests/coverage.py`` gives:
-
-======================  ======================  ======================
-Tests                   Lines                   Branches
-======================  ======================  ======================
-Unit tests alone        99.6% (2,712 of 2,724)  98.2% (815 of 830)
-Top-level tests alone   99.6% (2,711 of 2,723)  96.2% (793 of 824)
-Both                    99.6% (2,721 of 2,732)  98.3% (816 of 830)
-======================  ======================  ======================
+The run before this one, on the RTL of the previous release, stopped every
+top-level test and the six bank unit tests at the first clock edge. The
+check of the bank's corrected copy (``a_copy_current`` of
+``cla_ovf_entry``) compared the copy with the stored word before the copy
+had ever loaded. The simulator starts both unknown and skips the check, but
+Verilator starts them known, so it fired. The check now waits for the first
+edge, and the run above is the first complete one with the bank's copy. An
+earlier complete run, before the copy, gave 99.6% and 98.3% from 60
+top-level and 67 unit tests.
 
 Both figures are above the 90% target, and so is every unit, for lines and
 for branches:
@@ -659,7 +659,7 @@ Unit          Files                                   Lines                   Br
               ``_level``
 ``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (237 of 237)     100.0% (74 of 74)
               ``cla_rule_match``
-``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (191 of 191)     100.0% (50 of 50)
+``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (199 of 199)     100.0% (50 of 50)
 ``cla_res``   ``cla_res``, ``_action``                100.0% (244 of 244)     100.0% (76 of 76)
 ``cla_ctr``   ``cla_ctr``                             100.0% (245 of 245)     98.9% (89 of 90)
 ``cla_upd``   ``cla_upd``, ``_cpl``, ``_exec``,       99.6% (444 of 446)      98.6% (138 of 140)
@@ -669,7 +669,7 @@ Unit          Files                                   Lines                   Br
               ``_log``
 ``cla_top``   ``cla_top``                             100.0% (8 of 8)         no points
 Common        ``common/*``                            100.0% (95 of 95)       92.9% (52 of 56)
-Total                                                 99.6% (2,721 of 2,732)  98.3% (816 of 830)
+Total                                                 99.6% (2,729 of 2,740)  98.3% (816 of 830)
 ============  ======================================  ======================  ======================
 
 The points left unreached, with their reasons:
@@ -716,20 +716,21 @@ Cover point                    Reached by (hits)
 =============================  ===============================================
 ``c_commit_backpressure``      ``commit_both_live`` (1)
 ``c_ctr_hit_clear_hit``        ``ctr_repeat_hits``, ``ctr_read_clear_traffic``,
-                               ``host_write_rate_seed30`` and ``_seed31``
-                               (271 in all)
+                               ``host_write_rate_seed30`` and ``_seed31``,
+                               ``ring_enable_pause`` and ``soak_mix_long``
+                               (275 in all)
 ``c_wildcard_depth_one``       ``builder_update_seed43`` (55)
-``c_scrub_host_race``          ``scrub_host_race`` and
-                               ``scrub_host_race_seed90`` (10 in all)
+``c_scrub_host_race``          ``scrub_host_race``, ``scrub_host_race_seed90``
+                               and ``scrub_action_race_short`` (13 in all)
 ``c_bucket_error_mid_burst``   ``ecc_burst`` and ``finding11_malformed``
                                (6,685 in all)
-``c_result_generation``        16 tests (105,541), among them
+``c_result_generation``        21 tests (109,559), among them
                                ``commit_both_live`` and
                                ``builder_update_seed43``
-``c_result_order``             50 tests (1,600,274)
-``c_interlock_checked``        18 tests (8,185), among them
-                               ``scrub_host_race`` and ``ecc_scrub_rate``
-``c_counter_sums``             51 tests (one hit each)
+``c_result_order``             62 tests (1,697,216)
+``c_interlock_checked``        24 tests (10,135), among them
+                               ``ecc_scrub_race`` and ``ecc_scrub_rate``
+``c_counter_sums``             64 tests (one hit each)
 =============================  ===============================================
 
 Builds in CI
