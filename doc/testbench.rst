@@ -863,23 +863,23 @@ the first run of a testbench gets ``BUILD_TIMEOUT`` more for the compile.
 The table gives the time of each step in one run of ``taskset -c 0,1 bash
 .ci/run`` on a clean clone of the release form, with CI=true and an empty
 HOME, on an eight-core machine whose other six cores ran other jobs (a load
-average of about 20 in the first half hour, 3 to 8 after that). The run took
-4,790 s and passed all 407 checks. The steps took 9,440 s of processor time.
+average of 7 to 19). The run took 4,544 s and passed all 413 checks. The
+steps took 8,858 s of processor time.
 
 ====================  =================================================  ==========  ==========
 Step                  Command                                            Wall time   Processor
 ====================  =================================================  ==========  ==========
-``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      3,423 s     3,228 s
-``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      3,056 s     3,056 s
-``lint``              ``make lint LINT_JOBS=1``                          898 s       882 s
-``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       490 s       627 s
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         498 s       503 s
-``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      398 s       394 s
-``corner_min``        ``make test PROFILE=min ...``                      212 s       246 s
-``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 194 s       196 s
-``formal``            ``make formal``                                    177 s       168 s
-``elab`` (three)      ``make elab`` on three builds                      25 s        22 s
-``venv``, ``cases``   ``make venv cases`` on five builds                 88 s        81 s
+``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      3,202 s     3,144 s
+``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      2,792 s     2,745 s
+``lint``              ``make lint LINT_JOBS=1``                          826 s       808 s
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       773 s       771 s
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         456 s       461 s
+``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      280 s       295 s
+``corner_min``        ``make test PROFILE=min ...``                      167 s       196 s
+``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 181 s       167 s
+``formal``            ``make formal``                                    164 s       153 s
+``elab`` (three)      ``make elab`` on three builds                      17 s        15 s
+``venv``, ``cases``   ``make venv cases`` on five builds                 96 s        82 s
 ====================  =================================================  ==========  ==========
 
 ``dv/tests/durations.txt`` holds the test times of an earlier two-core run
