@@ -1,12 +1,11 @@
 // Scrubber
 //
-// One walker per table unit steps through every word that unit holds and
-// hands one scrub operation at a time to cla_gen, so each unit has at most
-// one scrub in flight and all units are scrubbed side by side. The walkers
-// share one output register, filled round-robin and at most once every
-// INTERVAL cycles. A cancelled scrub is offered again from the same word, a
-// corrected or uncorrectable one is logged, and a pass ends when every
-// walker has reached the end of its unit.
+// One walker per table unit steps through every word that unit holds, with
+// at most one scrub in flight per unit. A round-robin pick, made one cycle
+// ahead into pick_r, loads the next walker's word into a two-entry queue,
+// whose head is offered to cla_gen at most once every INTERVAL cycles. A
+// cancelled scrub is offered again from the same word, and a pass ends when
+// every walker has finished its walk and gone idle.
 module cla_ecc
   import cla_pkg::*;
 #(
@@ -164,30 +163,53 @@ module cla_ecc
     return '0;
   endfunction
 
+  // Next word of a walk, back to the first word after the last
+  function automatic word_t step_word(input word_t word, input int unsigned unit);
+    word_t next;
+    logic  last;
+    next = next_word(word, last);
+    return last ? first_word(unit) : next;
+  endfunction
+
+  // Units above the lowest set bit, and that bit
+  function automatic logic [NUM_UNITS-1:0] prefix_or(input logic [NUM_UNITS-1:0] bits);
+    logic [NUM_UNITS-1:0] sum;
+    sum = bits;
+    for (int span = 1; span < NUM_UNITS; span *= 2) sum = sum | (sum << span);
+    return sum;
+  endfunction
+
+  function automatic logic [2*NUM_UNITS-1:0] prefix_or2(input logic [2*NUM_UNITS-1:0] bits);
+    logic [2*NUM_UNITS-1:0] sum;
+    sum = bits;
+    for (int span = 1; span < 2 * NUM_UNITS; span *= 2) sum = sum | (sum << span);
+    return sum;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Walkers
   // ---------------------------------------------------------------------------
   word_t                 word_r     [NUM_UNITS];
+  word_t                 step_r     [NUM_UNITS];
   logic  [NUM_UNITS-1:0] waiting_r;
   logic  [NUM_UNITS-1:0] out_r;
-  logic                  pass_end;
+  logic                  pass_end_r;
+  logic  [NUM_UNITS-1:0] pick_r;
   logic                  running;
-  logic                  issue;
   logic                  load;
-  logic  [NUM_UNITS-1:0] grant;
-  logic                  grant_any;
-  word_t                 grant_word;
+  logic  [NUM_UNITS-1:0] walk_last;
   logic  [NUM_UNITS-1:0] done_sel;
-  logic                  done_last;
-  word_t                 done_next;
+  logic  [NUM_UNITS-1:0] done_bid;
   word_t                 done_word;
 
-  assign running  = i_enable && i_clear_done;
-  assign pass_end = waiting_r == '0 && out_r == '0;
+  assign running = i_enable && i_clear_done;
 
+  // A walker whose step has wrapped holds its last word
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
-      done_sel[u] = i_scrub_done_valid && i_scrub_done.unit == UNIT_W'(u);
+      walk_last[u] = step_r[u] == first_word(u);
+      done_sel[u]  = i_scrub_done_valid && i_scrub_done.unit == UNIT_W'(u);
+      done_bid[u]  = done_sel[u] && !i_scrub_done.cancelled && !walk_last[u];
     end
   end
 
@@ -196,21 +218,16 @@ module cla_ecc
     for (int u = 0; u < NUM_UNITS; u++) begin
       if (done_sel[u]) done_word = done_word | word_r[u];
     end
-    done_next = next_word(done_word, done_last);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         word_r[u]    <= first_word(u);
+        step_r[u]    <= step_word(first_word(u), u);
         waiting_r[u] <= has_words(u);
       end
       out_r <= '0;
-    end else if (pass_end) begin
-      for (int u = 0; u < NUM_UNITS; u++) begin
-        word_r[u]    <= first_word(u);
-        waiting_r[u] <= has_words(u);
-      end
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (done_sel[u]) begin
@@ -218,142 +235,189 @@ module cla_ecc
           if (i_scrub_done.cancelled) begin
             waiting_r[u] <= 1'b1;
           end else begin
-            word_r[u]    <= done_next;
-            waiting_r[u] <= !done_last;
+            word_r[u]    <= step_r[u];
+            step_r[u]    <= step_word(step_r[u], u);
+            waiting_r[u] <= !walk_last[u];
           end
         end
-        if (load && grant[u]) begin
+        if (load && pick_r[u]) begin
           waiting_r[u] <= 1'b0;
           out_r[u]     <= 1'b1;
         end
+        if (pass_end_r) waiting_r[u] <= has_words(u);
       end
     end
   end
+
+  // The pass ends one cycle after the last walker went idle. The restart
+  // keeps every walker busy in the next cycle, so a pass counts once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_end_r <= 1'b0;
+    end else begin
+      pass_end_r <= !pass_end_r && waiting_r == '0 && out_r == '0;
+    end
+  end
+
+  assign o_pass = pass_end_r;
 
   // ---------------------------------------------------------------------------
-  // Round-robin pick into the output register
+  // Round-robin pick, one cycle ahead
   // ---------------------------------------------------------------------------
-  logic  [NUM_UNITS-1:0] last_grant_r;
-  logic  [NUM_UNITS-1:0] after_last;
-  logic  [NUM_UNITS-1:0] request_after;
-  logic                  out_valid_r;
-  logic  [   UNIT_W-1:0] out_unit_r;
-  word_t                 out_word_r;
-  logic  [         15:0] hold_r;
-  logic                  spaced;
-
-  // Units above the last grant come first
-  always_comb begin
-    after_last = '0;
-    for (int u = 1; u < NUM_UNITS; u++) after_last[u] = after_last[u-1] | last_grant_r[u-1];
-  end
-
-  assign request_after = waiting_r & after_last;
-
-  always_comb begin
-    grant     = '0;
-    grant_any = 1'b0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (request_after[u] && !grant_any) begin
-        grant[u]  = 1'b1;
-        grant_any = 1'b1;
-      end
-    end
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (waiting_r[u] && !grant_any) begin
-        grant[u]  = 1'b1;
-        grant_any = 1'b1;
-      end
-    end
-  end
+  // Two picks are worked out side by side, one for a cycle that loads pick_r
+  // and one for a cycle that does not, so that load only selects between
+  // them. A returned walker does not go through the round robin. It takes
+  // the pick only if no waiting walker comes before it in turn.
+  logic [  NUM_UNITS-1:0] after_load_r;
+  logic [  NUM_UNITS-1:0] after_pick_r;
+  logic [  NUM_UNITS-1:0] done_above;
+  logic [2*NUM_UNITS-1:0] bids         [2];
+  logic [2*NUM_UNITS-1:0] from_bids    [2];
+  logic [2*NUM_UNITS-1:0] lowest       [2];
+  logic [  NUM_UNITS-1:0] turn         [2];
+  logic [  NUM_UNITS-1:0] grant        [2];
+  logic [  NUM_UNITS-1:0] after_grant  [2];
+  logic                   takeover     [2];
+  logic [  NUM_UNITS-1:0] pick_next    [2];
+  logic [  NUM_UNITS-1:0] after_next   [2];
 
   always_comb begin
-    grant_word = '0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (grant[u]) grant_word = grant_word | word_r[u];
-    end
+    for (int u = 0; u < NUM_UNITS; u++) done_above[u] = i_scrub_done.unit < UNIT_W'(u);
   end
 
-  // hold_r counts down the cycles before the next load, so that two issues
-  // are at least INTERVAL cycles apart; 0 and 1 both allow one per cycle
-  assign issue  = out_valid_r && i_scrub_ready;
-  assign spaced = issue ? i_interval <= 16'd1 : hold_r == '0;
-  assign load   = running && grant_any && !pass_end && (!out_valid_r || issue) && spaced;
+  // Outcome 0 keeps the pick, outcome 1 loads it. The bids above the turn
+  // come first, then every bid again from unit 0, so one prefix OR finds the
+  // winner and the units ahead of it. A loaded pick is never above itself,
+  // so only the wrapped copy has to leave it out.
+  assign turn[0] = after_load_r;
+  assign turn[1] = after_pick_r;
+  assign bids[0] = {waiting_r, waiting_r & after_load_r};
+  assign bids[1] = {waiting_r & ~pick_r, waiting_r & after_pick_r};
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      from_bids[k] = prefix_or2(bids[k]);
+      lowest[k] = from_bids[k] & ~(from_bids[k] << 1);
+      grant[k] = lowest[k][NUM_UNITS-1:0] | lowest[k][2*NUM_UNITS-1:NUM_UNITS];
+      after_grant[k] = (from_bids[k][NUM_UNITS-1] ?
+          from_bids[k][NUM_UNITS-1:0] : from_bids[k][2*NUM_UNITS-1:NUM_UNITS]) << 1;
+      takeover[k]    = (done_bid & turn[k] & ~from_bids[k][NUM_UNITS-1:0]) != '0 ||
+          (done_bid & ~turn[k] & ~from_bids[k][2*NUM_UNITS-1:NUM_UNITS]) != '0;
+      pick_next[k] = takeover[k] ? done_bid : grant[k];
+      after_next[k] = takeover[k] ? done_above : after_grant[k];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r  <= 1'b0;
-      last_grant_r <= '0;
-      hold_r       <= '0;
+      pick_r       <= '0;
+      after_pick_r <= '0;
+      after_load_r <= '0;
     end else begin
-      if (load) begin
-        out_valid_r  <= 1'b1;
-        last_grant_r <= grant;
-      end else if (issue) begin
-        out_valid_r <= 1'b0;
+      pick_r       <= load ? pick_next[1] : pick_next[0];
+      after_pick_r <= load ? after_next[1] : after_next[0];
+      if (load) after_load_r <= after_pick_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+  // Two entries let a new word load while the head is still offered, since
+  // load only sees the count at the start of the cycle. i_scrub_ready reaches
+  // only the read side: the pointer, the count, the offer and the spacing.
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  logic  [       1:0] count_r;
+  logic               read_ptr_r;
+  logic               write_ptr;
+  logic  [UNIT_W-1:0] entry_unit_r[QUEUE_DEPTH];
+  word_t              entry_word_r[QUEUE_DEPTH];
+  logic               out_valid_r;
+  logic  [      15:0] hold_r;
+  logic               issue;
+  logic               spaced;
+  logic  [       1:0] count_nxt;
+  logic  [UNIT_W-1:0] pick_unit;
+  word_t              pick_word;
+
+  always_comb begin
+    pick_unit = '0;
+    pick_word = '0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (pick_r[u]) begin
+        pick_unit = pick_unit | UNIT_W'(u);
+        pick_word = pick_word | word_r[u];
       end
+    end
+  end
+
+  assign load      = running && pick_r != '0 && count_r != 2'(QUEUE_DEPTH);
+  assign write_ptr = read_ptr_r ^ count_r[0];
+  assign issue     = out_valid_r && i_scrub_ready;
+  assign count_nxt = count_r + 2'(load) - 2'(issue);
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      entry_unit_r[write_ptr] <= pick_unit;
+      entry_word_r[write_ptr] <= pick_word;
+    end
+  end
+
+  // hold_r counts down the cycles before the next offer, so that two issues
+  // are at least INTERVAL cycles apart; 0 and 1 both allow one per cycle
+  assign spaced = issue ? i_interval <= 16'd1 : hold_r == '0;
+
+  // A held offer stays. A new one needs the scrubber running.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r     <= '0;
+      read_ptr_r  <= 1'b0;
+      out_valid_r <= 1'b0;
+      hold_r      <= '0;
+    end else begin
+      count_r     <= count_nxt;
+      read_ptr_r  <= read_ptr_r ^ issue;
+      out_valid_r <= (out_valid_r && !issue) || (running && spaced && count_nxt != '0);
       if (issue) hold_r <= i_interval >= 16'd2 ? i_interval - 16'd2 : '0;
       else if (hold_r != '0) hold_r <= hold_r - 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      out_unit_r <= '0;
-      for (int u = 0; u < NUM_UNITS; u++) begin
-        if (grant[u]) out_unit_r <= UNIT_W'(u);
-      end
-      out_word_r <= grant_word;
-    end
-  end
-
   always_comb begin
     o_scrub_op              = '0;
-    o_scrub_op.unit         = out_unit_r;
+    o_scrub_op.unit         = entry_unit_r[read_ptr_r];
     o_scrub_op.op.scrub     = 1'b1;
-    o_scrub_op.op.table_sel = out_word_r.table_sel;
-    o_scrub_op.op.gen       = out_word_r.gen;
-    o_scrub_op.op.stage     = out_word_r.stage;
-    o_scrub_op.op.index     = out_word_r.index;
+    o_scrub_op.op.table_sel = entry_word_r[read_ptr_r].table_sel;
+    o_scrub_op.op.gen       = entry_word_r[read_ptr_r].gen;
+    o_scrub_op.op.stage     = entry_word_r[read_ptr_r].stage;
+    o_scrub_op.op.index     = entry_word_r[read_ptr_r].index;
   end
 
   assign o_scrub_valid = out_valid_r;
 
   // ---------------------------------------------------------------------------
-  // Position, pass, log and events
+  // Position, log and events
   // ---------------------------------------------------------------------------
-  logic  [      31:0] position_r;
-  logic  [UNIT_W-1:0] grant_unit;
-  word_t              position_word;
-  logic  [UNIT_W-1:0] position_unit;
+  function automatic logic [31:0] position_of(input word_t word, input logic [UNIT_W-1:0] unit);
+    return {word.table_sel, unit_tree(unit), 2'b00, word.gen, word.stage, word.index};
+  endfunction
 
-  always_comb begin
-    grant_unit = '0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (grant[u]) grant_unit = UNIT_W'(u);
-    end
-  end
+  logic [31:0] position_r;
 
-  // The word that waits in the output register, else the one picked next
-  assign position_word = out_valid_r && !issue ? out_word_r : grant_word;
-  assign position_unit = out_valid_r && !issue ? out_unit_r : grant_unit;
-
+  // position_r keeps the pick's word for when the queue is empty
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       position_r <= '0;
-    end else if ((out_valid_r && !issue) || grant_any) begin
-      position_r <= {
-        position_word.table_sel,
-        unit_tree(position_unit),
-        2'b00,
-        position_word.gen,
-        position_word.stage,
-        position_word.index
-      };
+    end else if (pick_r != '0) begin
+      position_r <= position_of(pick_word, pick_unit);
     end
   end
 
-  assign o_position = position_r;
+  logic [31:0] head_position;
+
+  assign head_position = position_of(entry_word_r[read_ptr_r], entry_unit_r[read_ptr_r]);
+  assign o_position    = count_r != '0 ? head_position : position_r;
 
   logic report;
 
@@ -362,11 +426,9 @@ module cla_ecc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_pass      <= 1'b0;
       o_log_valid <= 1'b0;
       o_event     <= '0;
     end else begin
-      o_pass                <= pass_end;
       o_log_valid           <= report;
       o_event.valid         <= report;
       o_event.uncorrectable <= i_scrub_done.uncorrectable;
@@ -387,10 +449,40 @@ module cla_ecc
     o_log.syndrome    <= i_scrub_done.syndrome;
   end
 
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [16:0] since_issue_r;
+  logic [15:0] issue_interval_r;
+  logic        issued_r;
+  logic [31:0] pushes_r;
+  logic [31:0] pops_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushes_r <= '0;
+      pops_r   <= '0;
+    end else begin
+      pushes_r <= pushes_r + 32'(load);
+      pops_r   <= pops_r + 32'(issue);
+    end
+  end
+
+  // Cycles since the last issue and the interval in force at it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= 1'b0;
+    end else if (issue) begin
+      issued_r         <= 1'b1;
+      since_issue_r    <= 17'd1;
+      issue_interval_r <= i_interval;
+    end else if (since_issue_r[16] == 1'b0) begin
+      since_issue_r <= since_issue_r + 1'b1;
+    end
+  end
+
   a_valid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_scrub_valid && !i_scrub_ready |=> o_scrub_valid && $stable(
@@ -404,18 +496,48 @@ module cla_ecc
   a_one_per_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiting_r & out_r) == '0);
 
-  a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_r));
+
+  a_pick_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_r & ~waiting_r) == '0);
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'(QUEUE_DEPTH));
+
+  a_count_pushes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == pushes_r - pops_r);
+
+  a_offer_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scrub_valid |-> count_r != '0);
+
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_scrub_valid && issued_r |->
+      since_issue_r >= (issue_interval_r > 16'd1 ? 17'(issue_interval_r) : 17'd1));
 
   a_issued_unit_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_scrub_valid |-> ((out_r >> out_unit_r) & NUM_UNITS'(1)) != '0);
+      o_scrub_valid |-> ((out_r >> o_scrub_op.unit) & NUM_UNITS'(1)) != '0);
+
+  a_pass_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_end_r |-> waiting_r == '0 && out_r == '0);
 
   a_pass_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_pass |=> !o_pass);
 
   a_no_issue_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_enable && i_clear_done);
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_walker_check
+    if (has_words(u)) begin : g_words
+      a_step_next :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[u] == step_word(
+          word_r[u], u
+      ));
+    end
+  end
 `endif
 
 endmodule
