@@ -171,15 +171,8 @@ module cla_ecc
     return last ? first_word(unit) : next;
   endfunction
 
-  // Units above the lowest set bit, and that bit
-  function automatic logic [NUM_UNITS-1:0] prefix_or(input logic [NUM_UNITS-1:0] bits);
-    logic [NUM_UNITS-1:0] sum;
-    sum = bits;
-    for (int span = 1; span < NUM_UNITS; span *= 2) sum = sum | (sum << span);
-    return sum;
-  endfunction
-
-  function automatic logic [2*NUM_UNITS-1:0] prefix_or2(input logic [2*NUM_UNITS-1:0] bits);
+  // The lowest set bit and every bit above it
+  function automatic logic [2*NUM_UNITS-1:0] prefix_or(input logic [2*NUM_UNITS-1:0] bits);
     logic [2*NUM_UNITS-1:0] sum;
     sum = bits;
     for (int span = 1; span < 2 * NUM_UNITS; span *= 2) sum = sum | (sum << span);
@@ -274,9 +267,12 @@ module cla_ecc
   logic [2*NUM_UNITS-1:0] bids         [2];
   logic [2*NUM_UNITS-1:0] from_bids    [2];
   logic [2*NUM_UNITS-1:0] lowest       [2];
+  logic [  NUM_UNITS-1:0] from_first   [2];
+  logic [  NUM_UNITS-1:0] from_wrap    [2];
   logic [  NUM_UNITS-1:0] turn         [2];
   logic [  NUM_UNITS-1:0] grant        [2];
   logic [  NUM_UNITS-1:0] after_grant  [2];
+  logic [  NUM_UNITS-1:0] ahead        [2];
   logic                   takeover     [2];
   logic [  NUM_UNITS-1:0] pick_next    [2];
   logic [  NUM_UNITS-1:0] after_next   [2];
@@ -296,15 +292,16 @@ module cla_ecc
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      from_bids[k] = prefix_or2(bids[k]);
-      lowest[k] = from_bids[k] & ~(from_bids[k] << 1);
-      grant[k] = lowest[k][NUM_UNITS-1:0] | lowest[k][2*NUM_UNITS-1:NUM_UNITS];
-      after_grant[k] = (from_bids[k][NUM_UNITS-1] ?
-          from_bids[k][NUM_UNITS-1:0] : from_bids[k][2*NUM_UNITS-1:NUM_UNITS]) << 1;
-      takeover[k]    = (done_bid & turn[k] & ~from_bids[k][NUM_UNITS-1:0]) != '0 ||
-          (done_bid & ~turn[k] & ~from_bids[k][2*NUM_UNITS-1:NUM_UNITS]) != '0;
-      pick_next[k] = takeover[k] ? done_bid : grant[k];
-      after_next[k] = takeover[k] ? done_above : after_grant[k];
+      from_bids[k]   = prefix_or(bids[k]);
+      from_first[k]  = from_bids[k][NUM_UNITS-1:0];
+      from_wrap[k]   = from_bids[k][2*NUM_UNITS-1:NUM_UNITS];
+      lowest[k]      = from_bids[k] & ~(from_bids[k] << 1);
+      grant[k]       = lowest[k][NUM_UNITS-1:0] | lowest[k][2*NUM_UNITS-1:NUM_UNITS];
+      after_grant[k] = (from_first[k][NUM_UNITS-1] ? from_first[k] : from_wrap[k]) << 1;
+      ahead[k]       = (turn[k] & ~from_first[k]) | (~turn[k] & ~from_wrap[k]);
+      takeover[k]    = (done_bid & ahead[k]) != '0;
+      pick_next[k]   = takeover[k] ? done_bid : grant[k];
+      after_next[k]  = takeover[k] ? done_above : after_grant[k];
     end
   end
 
