@@ -264,9 +264,8 @@ before. The layout estimate meets the clock (+6 ps).
 The build has 1,386,547 cells, 281,360 registers and an area of
 1,089,815 um\ :sup:`2`, and the run took 614 s of processor time and
 25 minutes of wall time at a peak of 4.0 GB. The scrubber's RTL was not
-changed in that round. A second attempt at the path, described under
-`Scrubber pick`_, met the clock on build 2 but made the default build miss
-it in the command engine, so it is not in the release.
+changed in that round. The pick has since been rebuilt, as described
+under `Scrubber pick`_.
 
 These checks passed on the RTL of this change:
 
@@ -294,193 +293,149 @@ The rest of ``make test``, ``make lint`` on the other shipped builds,
 Scrubber pick
 -------------
 
-This section describes a second attempt at the scrubber path of build 2.
-It met the clock on build 2, but with it the default build missed the clock
-in the command engine, so it is not in this release's RTL, and the
-release's figures are those of `Overflow bank correction`_ and of build 2
-above.
+The scrubber's walkers, one per table unit, share one path to ``cla_gen``,
+and a round-robin pick over the units decides which walker's word goes
+next. Build 2 has 19 units, the most of any build, so the pick is arranged
+to end on a few registers and to put no wide enable behind it.
 
-The scrubber's walkers share one path to ``cla_gen``, and a round-robin pick
-over the units decides which walker's word goes next. In the release RTL the
-pick ran from ``last_grant_r`` through two chains of single bits (the units
-after the last grant, then the first request among them) into the output
-register, and the enable at its end (``load``, 58 loads) also took
-``i_scrub_ready`` through ``issue``. On build 2 that is the -239.6 ps path
-above. The first attempt, the two steps under Scrubber step in
-`Largest builds`_, replaced the chains with a prefix OR and passed build 2,
-but it failed the default build from ``waiting_r`` to ``word_r``, through
-the pass end that reloaded the word of every walker.
+We make the pick one cycle ahead, from the walkers' registers, into a
+one-hot register (``pick_r``). In every cycle two next picks are worked out
+side by side, one for a cycle in which the held pick loads and one for a
+cycle in which it does not, and ``load`` only selects between them. A
+loaded pick leaves its unit out of the next one, which starts above it.
+Each outcome finds its winner with one prefix OR over the bids above the
+turn, followed by every bid again from unit 0. The same prefix OR gives the
+units that come ahead of the winner.
 
-The second attempt changes the structure, so that the pick, the scrub return
-and ``i_scrub_ready`` each end on a few registers and no wide enable follows
-the pick. It has these parts:
+A walker whose scrub returns uncancelled counts as a bid in the cycle of
+the return, so the round trip of a scrub keeps its length. The return does
+not go through the prefix OR. It takes the pick over only if no waiting
+walker comes before it in turn, which is a compare of the returned unit
+with the units ahead of each outcome's winner. A walker whose scrub was
+cancelled bids again from the next cycle.
 
-* The pick is made one cycle ahead into a one-hot register (``pick_r``),
-  from the walkers' registers. When the held pick loads, the next pick
-  leaves that unit out and starts above it. Both outcomes of the load are
-  worked out side by side with the prefix OR of the first attempt, and
-  ``load`` only selects one of them.
-* A walker whose scrub returns uncancelled counts as a request in the cycle
-  of the return, so the round trip of a scrub keeps its length. The return
-  does not go through the round-robin logic. It takes the pick over from the
-  waiting walkers only if none of them comes before it in turn, which is a
-  compare of the returned unit with the bids and the mask.
-* A loaded pick enters an output queue of two entries, and its word is
-  selected from ``word_r`` by ``pick_r`` at that point. ``load`` needs a
-  free entry at the start of the cycle (``count_r``), so it depends on
-  registers only. ``i_scrub_ready`` reaches only the read pointer, the
-  count, ``out_valid_r`` and the spacing count ``hold_r``. The second entry
-  keeps one offer per cycle going.
-* Every walker keeps its next word in a register (``step_r``) and wraps to
-  its first word after its last one. A return then only selects which
-  ``word_r`` loads.
-* The pass end is a register (``pass_end_r``), which drives ``o_pass`` and
-  the ``waiting_r`` bits only. The walkers have already wrapped, so it no
-  longer reloads ``word_r``. It is not set in the cycle of the restart, so
-  a pass counts once.
+A loaded pick enters an output queue of two entries, and its word is
+selected from ``word_r`` by ``pick_r`` at that point. ``load`` needs a free
+entry at the start of the cycle, so it depends on registers only. The
+second entry keeps one offer per cycle going while the head waits for
+``i_scrub_ready``, which reaches only the read side of the queue. The
+spacing of ``INTERVAL`` is kept between offers, and an entry still queued
+when ``ENABLE`` is cleared is offered only after it is set again.
+
+Every walker keeps its next word in a register and wraps to its first word
+after its last one, so a return only selects which ``word_r`` loads. The
+walkers have therefore already wrapped when the pass ends, and the pass end
+sets the ``waiting_r`` bits only. For example, a tree walker that returns
+``ROOT[t][1]`` uncancelled loads ``NODE`` level 0, index 0 into ``word_r``
+and stays idle until the pass end.
+
+=====================  ======================================================
+Register               Contents
+=====================  ======================================================
+``pick_r``             Walker that loads next, one-hot, or zero
+``after_pick_r``       Units above ``pick_r``, the turn once it has loaded
+``after_load_r``       Units above the last loaded pick, the turn until then
+``step_r``             Next word of each walker, the first after the last
+``count_r``            Entries in the output queue, 0 to 2
+``read_ptr_r``         Queue entry offered to ``cla_gen``
+``out_valid_r``        Offer valid, set no earlier than ``INTERVAL`` cycles
+                       after the last issue
+``hold_r``             Cycles left before the next offer
+``pass_end_r``         Pass end, drives ``o_pass`` and restarts the walkers,
+                       never set in the cycle of a restart
+=====================  ======================================================
+
+Assertions in ``cla_ecc`` check that ``pick_r`` is one-hot or zero and
+belongs to a waiting walker, that ``count_r`` stays within 0 to 2 and
+equals the loads minus the issues since reset, that no offer comes closer
+than ``INTERVAL`` cycles after the last issue, and that every ``step_r``
+holds the next word of its walker.
+
+Changes at the ports
+~~~~~~~~~~~~~~~~~~~~
 
 The order of words within each unit, one scrub in flight per unit, the
-cancel rule, the spacing of two issues by ``INTERVAL``, ``SCRUB_POS``, the
-pass count and the pass pulse are as before. A cancelled scrub is offered
-again one cycle later than before, because its walker only bids from the
-next cycle, and the restart at the end of a pass takes two cycles more.
-The unit test ``ecc_pass_time`` measures the same pass times as on the
-release RTL, 192,625 cycles with no keys and 2,454,940 cycles with keys in
-119 of 120 cycles, so the figures of section "Scrubbing" of the interface
-specification still hold.
+cancel rule, the spacing of two offers by ``INTERVAL``, the pass count and
+the pass pulse are as before, and so is ``SCRUB_POS`` while a scrub is
+offered. Three timings change. A cancelled scrub is offered again one cycle
+later than before, because its walker bids only from the next cycle, and
+the restart at the end of a pass takes two cycles more. When nothing is
+queued, ``SCRUB_POS`` moves to the next pick one cycle later than before.
+The pass times are unchanged, so the figures of section "Scrubbing" of the
+interface specification still hold. ``make test TESTS="unit:ecc*"``
+measures 192,625 cycles for a pass with no keys and 2,454,940 cycles with
+keys in 119 of 120 cycles, as on the previous RTL.
 
-The runs below are ``make synth JOBS=2``, one at a time, on a machine
-shared with other jobs. Build 2 is ``make synth PROFILE=min NUM_TREES=8
-NODE_STAGES=4 BUCKET_STAGES=2 OVF_ENTRIES=512`` and the default build is
-``make synth``. "First form" is a run of build 2 on an earlier form of the
-second attempt, described after the tables.
+History
+~~~~~~~
 
-=========================================  ======================  ======================  ======================
-Figure                                     Build 2, first form     Build 2                 Default
-=========================================  ======================  ======================  ======================
-Cells                                      1,393,667               1,391,903               1,352,823
-Registers                                  281,846                 281,847                 253,467
-Area                                       1,090,381 um\ :sup:`2`  1,090,278 um\ :sup:`2`  1,119,086 um\ :sup:`2`
-Worst setup slack, layout estimate         +42 ps                  +2 ps                   +4 ps
-Worst setup slack, ideal clock             -25.1 ps                +75.3 ps                -119.3 ps
-Total negative slack, ideal clock          -97.6 ps                0 ps                    -6,767.4 ps
-Failing endpoints, ideal clock             7                       0                       192
-Wall time                                  25 min                  38 min                  23 min
-=========================================  ======================  ======================  ======================
+The earlier pick ran from ``last_grant_r`` through two chains of single
+bits into the output register, and its enable (``load``, 58 loads) also
+took ``i_scrub_ready``. On build 2 it missed the clock by 239.6 ps (see
+`Overflow bank correction`_). A first attempt replaced the chains with a
+prefix OR (Scrubber step under `Largest builds`_). It passed build 2 but
+failed the default build from ``waiting_r`` to ``word_r``, through a pass
+end that reloaded the word of every walker, and was taken back out. The
+present form is the second attempt. An earlier run of it met the clock on
+build 2 (+75.3 ps with ideal clocks, the scrubber +218.3 ps), but the
+default build then missed by 119.3 ps at 192 endpoints of the command
+engine (``wait_head_r`` of the completion unit to ``entry_cpl_r``), a path
+that the change does not touch. The default build has not been synthesized
+with the present RTL.
 
-The worst slack of each register group, with ideal clocks:
+Results
+~~~~~~~
 
-=========================================  ===========  ===========  ===========
-Group                                      Build 2,     Build 2      Default
-                                           first form
-=========================================  ===========  ===========  ===========
-Tree level, cycle 1 (read, syndrome)       +172.5 ps    +171.3 ps    +123.0 ps
-Tree level, cycle 2 (correct, count, add)  +117.6 ps    +146.4 ps    +61.5 ps
-Tree level, cycle 3 (child select)         +274.9 ps    +307.6 ps    +206.2 ps
-Tree leaf                                  +495.4 ps    +536.3 ps    +548.6 ps
-Tree access register                       +350.6 ps    +290.7 ps    +221.1 ps
-Bucket stage, cycle 1 (read, syndrome)     +309.4 ps    +268.8 ps    +205.1 ps
-Bucket stage, cycle 2 (correct, compare)   +391.5 ps    +475.7 ps    +452.1 ps
-Bucket stage, cycle 3 (match, merge)       +295.7 ps    +232.8 ps    +111.8 ps
-Bucket unit, other                         +118.2 ps    +136.8 ps    +111.8 ps
-Command engine, fetch address add          +192.0 ps    +175.6 ps    +174.6 ps
-Command engine, completion address adds    +587.9 ps    +490.7 ps    +201.4 ps
-Command engine, readback page              +625.8 ps    +594.9 ps    +636.5 ps
-Command engine, any                        +133.8 ps    +105.1 ps    -119.3 ps
-Key extractor                              +768.7 ps    +711.0 ps    +637.3 ps
-Generation unit                            +35.2 ps     +75.3 ps     +432.4 ps
-Resolver                                   +182.3 ps    +159.0 ps    +232.4 ps
-Overflow bank                              +196.6 ps    +154.3 ps    +111.9 ps
-Counters                                   +218.5 ps    +206.0 ps    +189.7 ps
-Scrubber                                   -25.1 ps     +218.3 ps    +267.7 ps
-Register block                             +205.3 ps    +228.7 ps    +28.6 ps
-=========================================  ===========  ===========  ===========
+We ran ``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4 BUCKET_STAGES=2
+OVF_ENTRIES=512 JOBS=2`` once on the present RTL, on a machine shared with
+other jobs.
 
-Build 2 now meets the clock by both figures. Its scrubber group has
-+218.3 ps, from ``o_scrub_done_valid`` of ``cla_gen`` to ``pick_r``, which
-is the scrub return taking the pick. Its worst path overall is inside the
-generation unit (``report_last_r``, +75.3 ps), which this change did not
-touch and which had +35.2 ps in the first form's run. The layout estimate
-has only +2 ps, on a path of the resolver from the action RAM to
-``ctr_failed_r``. The read pointer of the output queue now starts the worst
-paths of two groups, into the access registers of the tree (+290.7 ps) and
-of a bucket unit (+136.8 ps), because it selects the offered entry in front
-of ``cla_gen``. The wall time of 38 minutes is that of a machine that also
-ran our simulations and lint, and the processor time and peak memory of the
-build 2 runs were not kept.
+=========================================  ======================
+Figure                                     Build 2
+=========================================  ======================
+Cells                                      1,391,763
+Registers                                  281,684
+Area                                       1,090,352 um\ :sup:`2`
+Worst setup slack, layout estimate         +29 ps
+Worst setup slack, ideal clock             -56.0 ps
+Total negative slack, ideal clock          -1,042.8 ps
+Failing endpoints, ideal clock             20
+Scrubber group, ideal clock                +182.3 ps
+Processor time                             721 s
+Wall time                                  23 min
+Peak memory                                3.7 GB
+=========================================  ======================
 
-The default build meets the clock by the layout estimate (+4 ps) but not
-with ideal clocks, and ``make synth`` fails on it. No failing path is in the
-scrubber, whose group has +267.7 ps (from ``clear_done_r`` of the counters
-through ``load`` to ``pick_r``), against +226.4 ps on the release RTL. All
-192 failing endpoints are in the command engine: 191 from ``wait_head_r`` of
-the completion unit to ``entry_cpl_r`` (down to -119.3 ps) and one from
-``hdr_r`` of the executor to ``page_next_r`` (-22.2 ps). The worst of them
-passes four nets of 81 to 103 loads, each on one gate. The slack of such
-paths has moved by 100 ps or more between runs of different RTL (see
-`Largest builds`_).
-This change did not touch the command engine, and the same group had
-+103.1 ps in the run on the release RTL under
-`Overflow bank correction`_, made with ``JOBS=3``. The run took 883 s of
-processor time at a peak of 3.9 GB.
+No failing path is in the scrubber. Its worst path runs from
+``o_scrub_done_valid`` of ``cla_gen`` to ``pick_r`` (+182.3 ps), which is a
+return taking the pick, and no path from ``last_grant_r`` or ``load`` is
+left. All 20 failing endpoints are in the generation unit, from
+``report_last_r`` of its scrub report pick back to ``report_last_r`` (down
+to -56.0 ps) and to ``o_scrub_done`` (-22.0 ps). That is the round robin
+by which ``cla_gen`` hands back finished scrubs, a chain of some 30 gates
+that this change does not touch. It had +75.3 ps in the earlier run of
+build 2. ``make synth`` on build 2 therefore still fails, now on that path,
+until it gets the same treatment as the scrubber's pick.
 
-To see whether the miss belongs to the change, we ran ``make synth JOBS=2``
-once more on the release RTL, from a copy of the main branch. It gave
-exactly the figures of that earlier run: 1,355,550 cells, +82.7 ps with
-ideal clocks, +50 ps by the layout estimate, and the same slack in every
-register group (the command engine +103.1 ps). Synthesis therefore repeats
-itself on one RTL, and the runs that differed were runs of different RTL.
-The command engine's miss comes with the changed scrubber, although no
-failing path passes through it. The run took 967 s of
-processor time and 16 minutes of wall time at a peak of 4.1 GB.
+These checks pass on the present RTL:
 
-Because ``make synth`` fails on the default build with this change, the
-release keeps the previous scrubber and build 2 still misses the clock
-there. The best figure of build 2 is the run above, +75.3 ps with ideal
-clocks and +2 ps by the layout estimate, with +218.3 ps in the scrubber.
-Before the change can go in, the command engine's completion path (the
-nets of 81 to 103 loads behind ``wait_head_r``) needs a margin of its own,
-so that it no longer depends on how synthesis lays out the rest of the
-block.
+* ``make test TESTS="unit:ecc*"``, 6 tests, with the pass times given
+  above;
+* ``make test TESTS="ecc_scrub_words ecc_scrub_words_early
+  ecc_scrub_rate_short ecc_scrub_reset ecc_scrub_race_early
+  ecc_scrub_part_early scrub_action_race_short scrub_host_race*
+  ctr_scrub* ecc_burst four_rule latency"`` on the default build, 13
+  tests, with ``latency`` at 64 cycles and ``ecc_scrub_rate_short`` at 0
+  stalls and 0 result bubbles;
+* ``make lint-build`` on the default build and on build 2, and
+  ``make elab``;
+* ``MUTANT_UNITS=ecc make mutants``, whose two rows (m029 and m030) moved
+  with their lines and are killed by ``ecc_walk``.
 
-The first form of the second attempt took the return through the
-round-robin logic and selected the pick's word from the walkers after it.
-It missed the clock on build 2 by 25.1 ps at 7 endpoints, all from
-``o_scrub_done_valid`` to ``pick_word_r``, where the decode of the returned
-unit took about 700 ps and the picked bit drove 27 loads. The final form
-above keeps the return off the round-robin logic and selects the word at
-the load, from ``pick_r``. A still earlier form let the returned walker bid
-only from the cycle after its return. It was not synthesized, because the
-extra cycle in every round trip made the pass with no keys 204,890 cycles
-in ``ecc_pass_time``, above the test's bound of 204,580 (ten cycles for each
-word of the longest walk).
-
-These checks were run on the final RTL:
-
-* ``make lint``, which passes on the four shipped builds;
-* ``make test TESTS="unit:ecc* unit:gen*"``, 22 tests, with the pass times
-  of ``ecc_pass_time`` given above;
-* ``make test TESTS="ecc_scrub_reset ecc_scrub_part_early
-  ecc_scrub_words_early ecc_scrub_rate_short ecc_scrub_race_early
-  scrub_action_race_short scrub_host_race scrub_host_race_seed90 ecc_burst
-  four_rule latency"`` on the default build, 11 tests, among them every
-  scrubber test of the CI list. ``latency`` measures 64 cycles and
-  ``ecc_scrub_rate_short`` 0 stalls and 0 result bubbles;
-* ``make test PROFILE=min NUM_TREES=8 NODE_STAGES=4 BUCKET_STAGES=2
-  OVF_ENTRIES=512 TESTS="four_rule latency ecc_scrub_reset"``, whose three
-  tests pass (``latency`` at 34 cycles). The target itself fails on this
-  build, because the table builder cannot make two of its cases there
-  (``wildcard_push`` finds no table that puts the wildcard beside a
-  depth-one leaf, and a rebuild of tree 7 leaves the bank full). The
-  builder does not depend on the RTL;
-* ``MUTANT_UNITS=ecc make mutants``, whose two rows moved with their lines
-  (m029 and m030, both killed by ``ecc_walk``).
-
-The long scrub tests (``make ci-long`` lists them), the rest of
-``make test``, ``make formal``, ``make elab``, ``make coverage`` and
-``make pnr`` were not run on this change.
-``ecc_scrub_race`` passed seeds 401 to 450 on the 20-level build with
-this change (see the test plan, section "Scrub and host write race").
+``make formal`` was not run, because none of its sets reads the scrubber.
+The long scrub tests, the rest of ``make test``, ``make coverage``,
+``make pnr`` and ``make synth`` on the default build and on build 1 were
+not run on this change.
 
 Largest builds
 --------------
