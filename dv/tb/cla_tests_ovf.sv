@@ -71,6 +71,38 @@ typedef struct {
   int expect_rule;
 } ovf_probe_t;
 
+// The four tree rules of ovf_directed in tree 0, generation 1. With four
+// stages they share the root leaf. With fewer, a root cut at DP 299 splits
+// them over two leaves of two slots, since no rule spans that endpoint.
+task automatic ovf_tree_rules(tb_rule rules[$]);
+  int per_leaf;
+  per_leaf = BUCKET_STAGES >= 4 ? 4 : 2;
+  foreach (rules[i]) begin
+    tb_desc slot;
+    slot = new();
+    slot.opcode = OPC_RULE_WR;
+    slot.stage = i % per_leaf;
+    slot.index = i / per_leaf;
+    slot.write_a = 1'b1;
+    slot.rule = rules[i];
+    if (i % per_leaf == per_leaf - 1) begin
+      slot.write_b = 1'b1;
+      slot.vis = (1 << per_leaf) - 1;
+      slot.gen = 1'b1;
+    end
+    ring_submit(slot);
+  end
+  if (per_leaf == 4) begin
+    submit_text("LEAF_WR tree=0 index=0 bucket=0 mask=0x000f");
+    submit_text("ROOT_WR tree=0 root=leaf:0 gen=1");
+  end else begin
+    submit_text("LEAF_WR tree=0 index=0 bucket=0 mask=0x0003");
+    submit_text("LEAF_WR tree=0 index=1 bucket=1 mask=0x0003");
+    submit_text("NODE_WR tree=0 level=0 index=0 cut=DP:299 child=L,L lbase=0 gen=1");
+    submit_text("ROOT_WR tree=0 root=0:0 gen=1");
+  end
+endtask
+
 task automatic test_ovf_directed();
   tb_rule rules[$];
   tb_rule bank[$];
@@ -84,30 +116,13 @@ task automatic test_ovf_directed();
   csr_write(CSR_INT_ENABLE, 32'h1);
   ovf_read_count();
   set_default_action('h1f1);
-  check(BUCKET_STAGES >= 4, "ovf_directed needs four bucket stages");
 
   // Tree rules in tree 0, generation 1
   rules.push_back(ovf_rule(10, 10, 100, 109, 'h110));
   rules.push_back(ovf_rule(20, 20, 200, 209, 'h120));
   rules.push_back(ovf_rule(30, 30, 300, 339, 'h130));
   rules.push_back(ovf_rule(40, 40, 400, 409, 'h140));
-  foreach (rules[i]) begin
-    tb_desc slot;
-    slot = new();
-    slot.opcode = OPC_RULE_WR;
-    slot.stage = i;
-    slot.index = 0;
-    slot.write_a = 1'b1;
-    slot.rule = rules[i];
-    if (i == 3) begin
-      slot.write_b = 1'b1;
-      slot.vis = 'hf;
-      slot.gen = 1'b1;
-    end
-    ring_submit(slot);
-  end
-  submit_text("LEAF_WR tree=0 index=0 bucket=0 mask=0x000f");
-  submit_text("ROOT_WR tree=0 root=leaf:0 gen=1");
+  ovf_tree_rules(rules);
   for (int a = 0; a < 8; a++)
   foreach (rules[i])
   submit_text($sformatf("ACT_WR index=%0d rec=0x%016h", 'h100 + 16 * a + i, {$urandom, $urandom}));
