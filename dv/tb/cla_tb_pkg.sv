@@ -1902,6 +1902,17 @@ package cla_tb_pkg;
     bit [63:0] in_place_record[int];
     longint in_place_until[int];
 
+    // A write of DEFAULT_ACTION or FAIL_ACTION with keys in flight. A key
+    // accepted up to reg_old_until may show the values before the write
+    // (reg_old_*), and only a key accepted from reg_new_from on may show
+    // the model's. reg_seen counts the results that the two tell apart, by
+    // the values shown (0 old, 1 new) and whether the key could show both.
+    int reg_old_default;
+    bit [63:0] reg_old_fail;
+    longint reg_old_until;
+    longint reg_new_from;
+    longint reg_seen[2][2];
+
     function new(tb_model model_in);
       model = model_in;
       max_errors_shown = 20;
@@ -1913,6 +1924,9 @@ package cla_tb_pkg;
       depth_one_walks.delete();
       in_place_record.delete();
       in_place_until.delete();
+      reg_old_until = -1;
+      reg_new_from = 0;
+      reg_seen = '{'{0, 0}, '{0, 0}};
       last_epoch = 0;
       commits_done = 0;
       commits_rung = 0;
@@ -1945,6 +1959,23 @@ package cla_tb_pkg;
         return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // Expected word with the register values of one side of a write
+    function result_bits_t reg_lookup(bit old_side, sb_item_t item, int epoch,
+                                      output lookup_info_t info);
+      result_bits_t word;
+      int keep_default;
+      bit [63:0] keep_fail;
+      if (!old_side) return model.lookup_info(item.hdr, item.tuser, epoch, info);
+      keep_default = model.default_action;
+      keep_fail = model.fail_action;
+      model.default_action = reg_old_default;
+      model.fail_action = reg_old_fail;
+      word = model.lookup_info(item.hdr, item.tuser, epoch, info);
+      model.default_action = keep_default;
+      model.fail_action = keep_fail;
+      return word;
     endfunction
 
     // Copy of a key accepted in this cycle: the parity of its edge number
@@ -1986,6 +2017,7 @@ package cla_tb_pkg;
       result_bits_t compare;
       result_bits_t first_expected;
       bit depth_one;
+      bit matched_old;
       results++;
       if (pending.size() == 0) begin
         check(1'b0, $sformatf("result with no key outstanding: %h", word));
@@ -2002,37 +2034,43 @@ package cla_tb_pkg;
       end
       low = (item.epoch_low > last_epoch) ? item.epoch_low : last_epoch;
       matched = -1;
+      matched_old = 1'b0;
       first_expected = '0;
       result_checks++;
       for (int e = low; e <= commits_rung && e < model.epochs.size(); e++) begin
         if (e[0] != word[2]) continue;
-        expected = model.lookup_info(item.hdr, item.tuser, e, info);
-        if (in_place_record.exists(info.counter) && !expected[1]) begin
-          result_bits_t fresh;
-          result_bits_t seen;
-          fresh = expected;
-          fresh[127:64] = in_place_record[info.counter];
-          seen = word & ~HIT_FIELD;
-          seen[1] = 1'b0;
-          if (item.accept_cycle > in_place_until[info.counter] || seen == fresh) expected = fresh;
+        for (int side = 0; side < 2; side++) begin
+          if (side == 0 && item.accept_cycle < reg_new_from) continue;
+          if (side == 1 && item.accept_cycle > reg_old_until) continue;
+          expected = reg_lookup(side == 1, item, e, info);
+          if (in_place_record.exists(info.counter) && !expected[1]) begin
+            result_bits_t fresh;
+            result_bits_t seen;
+            fresh = expected;
+            fresh[127:64] = in_place_record[info.counter];
+            seen = word & ~HIT_FIELD;
+            seen[1] = 1'b0;
+            if (item.accept_cycle > in_place_until[info.counter] || seen == fresh) expected = fresh;
+          end
+          // The hit field, and the error bit of a counter error, are checked
+          // against the counter model below
+          compare = word & ~HIT_FIELD;
+          if (!expected[1]) compare[1] = 1'b0;
+          if (matched == -1) first_expected = expected;
+          if (matched < 0 && expected == compare) begin
+            matched = e;
+            matched_info = info;
+            matched_old = side == 1;
+            if (item.expect_rule != -2)
+              check(item.expect_rule == info.rule_id, $sformatf(
+                    "key %0d: model gives rule %0d where the case expects %0d",
+                    results - 1,
+                    info.rule_id,
+                    item.expect_rule
+                    ));
+          end
+          if (matched == -1) matched = -2;
         end
-        // The hit field, and the error bit of a counter error, are checked
-        // against the counter model below
-        compare = word & ~HIT_FIELD;
-        if (!expected[1]) compare[1] = 1'b0;
-        if (matched == -1) first_expected = expected;
-        if (matched < 0 && expected == compare) begin
-          matched = e;
-          matched_info = info;
-          if (item.expect_rule != -2)
-            check(item.expect_rule == info.rule_id, $sformatf(
-                  "key %0d: model gives rule %0d where the case expects %0d",
-                  results - 1,
-                  info.rule_id,
-                  item.expect_rule
-                  ));
-        end
-        if (matched == -1) matched = -2;
       end
       if (matched == -1) begin
         check(1'b0, $sformatf(
@@ -2062,6 +2100,13 @@ package cla_tb_pkg;
           full_wildcard(model.epochs[matched], matched_info.rule_id))
         wildcard_leaf_hits++;
       last_epoch = matched;
+      if (reg_old_until >= 0) begin
+        lookup_info_t other_info;
+        if (reg_lookup(!matched_old, item, matched, other_info) !=
+            reg_lookup(matched_old, item, matched, other_info))
+          reg_seen[!matched_old][item.accept_cycle >= reg_new_from &&
+                                 item.accept_cycle <= reg_old_until]++;
+      end
       if (matched_info.from_ovf) from_ovf++;
       if (matched_info.ovf_error) ovf_errors++;
       if (word[1] && !matched_info.search_error) counter_errors++;
