@@ -540,7 +540,8 @@ task automatic test_action_csr_in_flight();
   for (int i = 0; i < keys; i++) begin
     int pick;
     pick = $urandom_range(9);
-    u_parser.push(random_key(pick < 3 ? aim : rules, 0, pick < 7));
+    if (pick < 3) u_parser.push(random_key(aim, 0, 1'b1));
+    else u_parser.push(random_key(rules, 0, pick < 7));
   end
 
   fail_new = {model.fail_action[63:32], $urandom};
