@@ -77,10 +77,13 @@ Overflow bank                          ``ovf_directed``, ``ovf_range``,         
                                                                                        the DUT in every unit test (one
                                                                                        return per operation, none without
                                                                                        one)
-Command engine                         ``host_*`` (top level), ``upd_*`` (unit)        See "Command-engine tests"
+Command engine                         ``host_*`` (top level), ``upd_*`` (unit),       See "Command-engine tests"; a second
+                                       ``halt_*``, ``cpl_base_during_halt``            error inside a halt, a ``CPL_BASE``
+                                                                                       change with completions kept
 Registers and header                   ``regs_header``, ``csr_first_cycle``,           Header values equal the RTL's, the
                                        ``count_clear_traffic``,                        four ECC event inputs in every
-                                       ``regs_event_counts``, ``regs_strobes``         combination and on random cycles in
+                                       ``regs_event_counts``, ``regs_strobes``,        combination and on random cycles in
+                                       ``csr_unaligned``, ``action_csr_in_flight``
                                                                                        ``ECC_CORR_CNT`` and
                                                                                        ``ECC_UNCORR_CNT``, lookup, hit and
                                                                                        miss counts cleared through either
@@ -90,7 +93,11 @@ Registers and header                   ``regs_header``, ``csr_first_cycle``,    
                                                                                        writes with partial strobes,
                                                                                        unmapped and unaligned writes, and
                                                                                        ring registers written while the
-                                                                                       ring runs or is halted
+                                                                                       ring runs or is halted, unaligned
+                                                                                       reads and writes at the top level,
+                                                                                       ``DEFAULT_ACTION`` and
+                                                                                       ``FAIL_ACTION`` written with keys on
+                                                                                       every cycle
 Shared pieces                          ``common_ecc``, ``common_ram``,                 Every single-bit error, macro tiling,
                                        ``common_fifo``, ``common_delay``               FIFO full and empty
 Table builder                          ``builder_unit``, ``builder_fit``               Walker equal to linear search, the
@@ -238,7 +245,10 @@ directions, an exact ``{prio, rule_id}`` tie between a tree and the bank
 entry wins), a bank hit where no tree rule matches, a tree hit where no bank
 rule matches, an entry visible only in the other generation and an invalid
 one. Every key names the rule the test expects, so the test checks the
-model as well as the design.
+model as well as the design. The four tree rules share the root leaf where
+the build has four bucket stages or more. With fewer, the root cuts DP at
+299 and each of its two leaves holds two of the rules, which no rule spans,
+so the same keys and expected rules hold on every build.
 
 ``ovf_range`` refuses ``OVF_WR`` at entry ``OVF_ENTRIES`` and past it, at
 entry 1023, with neither flag, and ``TBL_RD`` of entry ``OVF_ENTRIES``, each
@@ -451,8 +461,10 @@ by ``CI_LONG`` in the Makefile, whose short forms run in their place (see
 `Short forms in CI`_), and shorter lists on the other shipped builds and the
 corner builds, as set out in the "Builds in CI" section of "Top-level testbench".
 ``make release`` runs the tests of ``CI_LONG`` on the default build. Every test that CI runs passes except
-those listed in ``dv/tests/known_failures.txt``, which lists none on the
-shipped builds.
+those listed in ``dv/tests/known_failures.txt``. On the shipped builds it
+lists two, ``halt_refused_fetch_error`` and ``halt_busy_clear``, which fail
+because the design disagrees with the specification (see `Halts, the
+completion ring and register timing`_).
 
 Not covered yet
 ---------------
@@ -1263,16 +1275,159 @@ cycle through the deepest memory, which on that build is a bucket stage of
 word of the deepest memory plus a few. No check is made of the figure,
 because the text gives no bound for "a few".
 
-Rules of the specification that still have no test at the top level or in
-a unit testbench:
+Halts, the completion ring and register timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``STATUS.HALT_CODE`` keeps the first cause of a halt while a later error
-  of the same halt is logged, and only the first AXI error of a halt is
-  logged (sections "Errors and halts" and "Error log").
-* A kept completion keeps the ring address it was given, so a change of
-  ``CPL_BASE`` during the halt does not move it ("Errors and halts").
-* A ``DEFAULT_ACTION`` or ``FAIL_ACTION`` write takes effect within two
-  cycles with keys in flight ("Concurrent requests"). The tests write both
-  before they send keys.
-* A CSR read of a word that is not aligned answers ``SLVERR``
-  ("CSR port"). ``regs_strobes`` checks unaligned writes only.
+Four rules of the interface specification were left without a test after
+the pass above: the first cause of a halt, the ring address of a kept
+completion, ``DEFAULT_ACTION`` and ``FAIL_ACTION`` written with keys in
+flight, and unaligned CSR accesses. The tests in
+``dv/tb/cla_tests_rules.sv`` cover them. Each runs under random keys on the
+twelve-rule table or a flat forest, so the scoreboard and the final counter
+sums check every result as in the other top-level tests, and each takes its
+sizes from the build.
+
+============================  ===============================================
+Test                          What it checks
+============================  ===============================================
+``halt_first_cause``          Two halts, each with a second AXI error inside
+                              it ("Errors and halts", "Error log"). First,
+                              the fetches of descriptors ``k`` and ``k+1``
+                              answer SLVERR and DECERR at a read latency of
+                              40 cycles. Second, at a write latency of 100
+                              cycles, the completion writes of a ``COMMIT``
+                              at ``k`` and a ``NOP`` at ``k+1`` answer SLVERR
+                              and DECERR, and the readback write of a
+                              ``TBL_RD`` at ``k+2`` answers SLVERR.
+                              ``HALT_CODE`` must keep the first cause
+                              (``FETCH_AXI``, then ``CPL_AXI``) and the log
+                              must hold one entry, with the first error's
+                              code and descriptor index and every other field
+                              zero. ``HALT_CODE`` must read zero after
+                              ``RESUME``. The test also checks that every
+                              failing burst was requested before the halt,
+                              that ``SAVED_CPL`` holds the ``COMMIT``'s
+                              completion, and that after ``RESUME`` the
+                              ``COMMIT`` has run once and the readback block
+                              holds the action.
+``halt_refused_fetch_error``  A refused ``ACT_WR`` (an action index past the
+                              table) at ``k``. Every descriptor read after
+                              that of ``k`` answers 300 cycles late, and the
+                              reads of ``k+1`` and ``k+2`` answer SLVERR and
+                              DECERR, so both errors arrive while the ring is
+                              halted on ``k``. ``HALT_CODE`` must stay
+                              ``DESC_RANGE``, and the log must hold the
+                              ``DESC_RANGE`` entry of ``k`` and then one
+                              ``FETCH_AXI`` entry for ``k+1``, none for
+                              ``k+2`` ("Errors and halts": a later error
+                              during the halt is still logged; "Error log":
+                              only the first AXI error of a halt is logged).
+                              After ``RESUME`` at ``k+1`` both writes run
+                              once.
+``halt_busy_clear``           A halt on a refused descriptor, on a fetch
+                              error and on a completion write error. Once no
+                              host write is open, and 400 cycles later,
+                              ``STATUS`` must show ``HALTED``, the cause and
+                              ``BUSY`` clear ("Registers").
+``cpl_base_during_halt``      The test reads the completion ring itself. An
+                              ``ACT_WR`` at ``k``, a ``COMMIT``, a ``NOP`` and
+                              another ``ACT_WR``, with the completion write of
+                              ``k`` answered SLVERR at a write latency of 150
+                              cycles. While the ring is halted, ``CPL_BASE``
+                              moves to another region (both halves change)
+                              and two more descriptors are rung. After
+                              ``RESUME`` the completion of every descriptor
+                              executed before the halt (below ``CMD_CONS``)
+                              must be at the old base and the others at the
+                              new base, each at its ``CPL_PROD`` slot, and
+                              the same slot at the other base must stay
+                              unwritten ("Errors and halts"). The ring then
+                              runs a readback and a ``COMMIT`` at the new
+                              base. The test fails unless at least one
+                              completion was kept behind the failed one.
+``action_csr_in_flight``      A flat forest in every tree whose best rule
+                              points at an action record stored with a
+                              double-bit error, and keys on every cycle:
+                              misses, keys on that rule (error results) and
+                              keys on any rule. ``DEFAULT_ACTION`` (to an
+                              index with a record of its own),
+                              ``FAIL_ACTION_LO`` and ``FAIL_ACTION_HI`` are
+                              written in turn, 2 ``LATENCY`` to 2
+                              ``LATENCY`` + 31 cycles apart ("Concurrent
+                              requests"). Which keys may show which value is
+                              given below.
+``csr_unaligned``             With one ``DESC_RANGE`` entry in the log and
+                              registers away from their reset values, reads
+                              at byte offsets 1 to 3 of 22 registers (among
+                              them ``ERR_LOG_LO`` and ``ERR_LOG_HI``, whose
+                              read removes an entry, and the counts) and
+                              writes at offsets 1 to 3 of 14 (among them
+                              ``CTRL`` with ``RESUME``, ``INT_STATUS``, the
+                              counts, the log status and ``ECC_INJECT``).
+                              Each must answer SLVERR ("CSR port"). The
+                              registers must then read as before, the log
+                              must still hold its entry, and the next
+                              ``ACT_WR`` must be stored without an error.
+============================  ===============================================
+
+"Concurrent requests" gives a ``DEFAULT_ACTION`` or ``FAIL_ACTION`` write
+as taking effect within two cycles, with its order against keys in flight
+free, and the specification does not say at which stage a key reads the
+register. The test takes the rule of the key profiles for the late limit:
+a key accepted from the second edge after the write response (the first
+edge that sees ``o_csr_bvalid`` high) must show the new value. For the
+early limit it takes "Event counts", by which the result of a key accepted
+at edge ``c`` is formed at edge ``c + LATENCY - 1``. A result formed at or
+before the edge that takes the write cannot show the new value. Keys
+between the two limits may show either. For example, with ``LATENCY = 64``
+and a write taken at edge 1,000 and answered at edge 1,002, keys accepted
+up to edge 937 must show the old value, keys from edge 1,004 on the new
+one, and keys from 938 to 1,003 either. The scoreboard holds the old values
+for this (page "Top-level testbench"), and a result's counter follows the
+same value as its action record. Each write must have at least one result
+that the two values tell apart before the window and one after it, and the
+key port must accept a key on every edge from ``LATENCY - 1`` edges before
+the write to two edges after the response. On the default build the three
+windows held 1, 2 and 4 misses or error results with the old value and 17,
+18 and 24 with the new one.
+
+Two of the tests fail on the RTL of this release and are listed as known
+failures on every build:
+
+* ``halt_refused_fetch_error``: the log holds the ``DESC_RANGE`` entry
+  alone. The fetch errors of ``k+1`` and ``k+2`` were both requested before
+  the halt and answered during it, and neither was logged.
+* ``halt_busy_clear``: in the halt on the completion write error,
+  ``STATUS`` reads 0x707 (``BUSY`` set) with every write response in. The
+  halts on a refused descriptor and on a fetch error show ``BUSY`` clear.
+
+To see that the checks can fail, the expected values were changed in a copy
+of the testbench, one run each on the default build: ``halt_first_cause``
+expecting two log entries for the two fetch errors and ``RDBK_AXI`` as the
+halt code, ``cpl_base_during_halt`` with the two bases swapped,
+``csr_unaligned`` expecting OKAY and a changed ``DEFAULT_ACTION``, and
+``action_csr_in_flight`` with the model left at the old values, with the
+old values refused from the write's edge on, and with the new values
+refused until two edges after the response. Each failed on the check
+written for the case. The last two show that keys inside the window do
+show each value. ``ovf_directed`` on the ``min`` corner build of two stages
+failed when it expected rule 30 where the bank's rule 29 wins.
+
+The new tests passed on the default build and on the build of one tree, 20
+levels and 16 stages (``make test TESTS="<the six tests> ovf_directed"
+JOBS=2`` with the build's parameters), apart from the two known failures,
+which failed there in the same way. ``ovf_directed`` passed on the ``min``
+corner build of one tree, 4 levels, 2 stages and 8 overflow entries
+(``make test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2
+OVF_ENTRIES=8 TESTS=ovf_directed``), where it had been a known failure.
+
+Each of the six tests took 22 to 37 s of processor time on the default
+build, one at a time with the compile cache of the run warm, at a load
+average near 20 (``dv/tests/durations.txt``).
+
+None of them has run in Verilator. Its first pass over the testbench refused
+a conditional expression between two queues in ``action_csr_in_flight``,
+which was rewritten. The second pass generated the C++ of the default
+build, but its compile ran into the 1,800 s build limit of ``make test
+SIM=verilator`` at a load average of 22 to 27, with 44 of 445 objects
+built, and a further attempt was stopped at the same rate.

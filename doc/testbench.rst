@@ -50,6 +50,9 @@ File                       Contents
 ``cla_tests_scrub.sv``     Scrubber tests that stop before the pass ends
 ``cla_tests_param.sv``     Key-profile tests, and the cases of small builds
 ``cla_tests_soak.sv``      The soak test, every feature at once
+``cla_tests_rules.sv``     Halt causes, kept completions across a
+                           ``CPL_BASE`` change, action registers written
+                           under keys, unaligned CSR accesses
 ``cla_tb_cover.sv``        Cover points, bound into the design and ``cla_tb``
 =========================  ==================================================
 
@@ -148,6 +151,19 @@ It puts the new record in ``sb.in_place_record`` under the action index and
 a cycle in ``sb.in_place_until``. A key accepted up to that cycle may show
 the epoch's record or the new one, and a later key only the new one.
 ``scrub_action_race`` sets the cycle once the write's completion is seen.
+
+A ``DEFAULT_ACTION`` or ``FAIL_ACTION`` write with keys in flight is handled
+the same way. The test gives the model the new values and keeps the old ones
+in ``sb.reg_old_default`` and ``sb.reg_old_fail``. A key accepted up to
+``sb.reg_old_until`` may show the old values, and only a key accepted from
+``sb.reg_new_from`` on may show the model's, so a key between the two may
+show either. A result's action record and its counter both follow the
+values it shows. ``sb.reg_seen`` counts the results that the two tell
+apart, by the values shown and by whether the key could show both.
+``action_csr_in_flight`` sets the two limits at the edges of the write (test
+plan, section "Halts, the completion ring and register timing"). With
+``reg_old_until`` at -1, the state after reset, the model's values alone
+apply.
 
 Models
 ------
