@@ -118,11 +118,15 @@ module cla_upd_cpl
   log_entry_t                 entry_log_r      [ENTRIES];
   logic       [  BURST_W-1:0] entry_bursts_r   [ENTRIES];
   logic       [  ENTRIES-1:0] entry_ready_r;
+  logic       [  ENTRIES-1:0] entry_ready_nxt;
   logic       [  ENTRIES-1:0] entry_rdbk_r;
+  logic       [  ENTRIES-1:0] entry_rdbk_nxt;
   logic       [  ENTRIES-1:0] entry_read_r;
   logic       [  ENTRIES-1:0] entry_cpl_sent_r;
   logic       [  ENTRIES-1:0] entry_acked_r;
   logic       [  ENTRIES-1:0] entry_bad_r;
+  logic       [  ENTRIES-1:0] entry_commit_r;
+  logic       [  ENTRIES-1:0] entry_ctr_rd_r;
 
   logic       [    PTR_W-1:0] head_r;
   logic       [    PTR_W-1:0] tail_r;
@@ -145,12 +149,19 @@ module cla_upd_cpl
   // Op results waiting
   logic       [    PTR_W-1:0] wait_q_r         [ENTRIES];
   logic       [    PTR_W-1:0] wait_head_r;
+  logic       [    PTR_W-1:0] wait_head_nxt;
   logic       [    PTR_W-1:0] wait_tail_r;
   logic       [  COUNT_W-1:0] wait_count_r;
-  logic       [    PTR_W-1:0] done_entry;
+  logic       [    PTR_W-1:0] done_entry_nxt;
+  logic       [  ENTRIES-1:0] done_hot_r;
+  logic       [  ENTRIES-1:0] done_hit;
+  log_entry_t                 done_log;
 
   // Writer
   logic       [    PTR_W-1:0] write_r;
+  logic       [    PTR_W-1:0] write_nxt;
+  logic                       write_ready_r;
+  logic                       write_rdbk_r;
   logic       [  COUNT_W-1:0] unsent_r;
   phase_e                     phase_r;
   logic                       burst_r;
@@ -175,6 +186,7 @@ module cla_upd_cpl
   logic                       b_bad;
   logic                       b_is_cpl;
   logic                       start;
+  logic                       burst_end;
   logic                       retire;
   logic       [          8:0] page_left;
   logic       [          2:0] first_beats;
@@ -204,11 +216,11 @@ module cla_upd_cpl
     start_addr  = entry_cpl_addr_r[write_r];
     start_beats = 3'd1;
     start_beat  = '0;
-    if (entry_rdbk_r[write_r] && phase_r == P_RDBK_FIRST) begin
+    if (write_rdbk_r && phase_r == P_RDBK_FIRST) begin
       start_phase = P_RDBK_FIRST;
       start_addr  = entry_addr_r[write_r];
       start_beats = first_beats;
-    end else if (entry_rdbk_r[write_r] && phase_r == P_RDBK_SECOND) begin
+    end else if (write_rdbk_r && phase_r == P_RDBK_SECOND) begin
       start_phase = P_RDBK_SECOND;
       start_addr  = {entry_page_next_r[write_r], 12'h000};
       start_beats = 3'(RDBK_BEATS) - first_beats;
@@ -216,9 +228,38 @@ module cla_upd_cpl
     end
   end
 
-  assign start = !burst_r && !err_r && unsent_r != '0 && entry_ready_r[write_r];
+  assign start = !burst_r && !err_r && unsent_r != '0 && write_ready_r;
+  assign burst_end = burst_r && !aw_valid_r && !w_valid_r;
   assign retire = count_r != '0 && entry_acked_r[head_r] && !entry_bad_r[head_r];
-  assign done_entry = wait_q_r[wait_head_r];
+
+  // The entry of the next op result is decoded a cycle ahead into done_hot_r,
+  // so that each entry's write enables come from its own flops and i_done_valid.
+  // Decoding wait_q_r[wait_head_r] in the same cycle put nets of about 100 loads
+  // in series, and their slack changed with unrelated logic elsewhere.
+  assign wait_head_nxt = i_done_valid ? wait_head_r + 1'b1 : wait_head_r;
+  assign done_entry_nxt = i_alloc && i_alloc_wait && wait_tail_r == wait_head_nxt ? tail_r :
+      wait_q_r[wait_head_nxt];
+  assign done_hit = done_hot_r & {ENTRIES{i_done_valid}};
+
+  // The flags of the entry at write_r get registers of their own for the same
+  // reason, because start enables every burst register.
+  always_comb begin
+    entry_ready_nxt = entry_ready_r;
+    entry_rdbk_nxt  = entry_rdbk_r;
+    if (i_alloc) begin
+      entry_ready_nxt[tail_r] = !i_alloc_wait;
+      entry_rdbk_nxt[tail_r]  = i_alloc_rdbk;
+    end
+    entry_ready_nxt = entry_ready_nxt | done_hit;
+  end
+
+  always_comb begin
+    write_nxt = write_r;
+    if (burst_end && burst_phase_r != P_RDBK_FIRST && burst_phase_r != P_RDBK_SECOND) begin
+      write_nxt = write_r + 1'b1;
+    end
+    if (i_restart && err_r) write_nxt = head_r;
+  end
 
   // Queue and writer state
   always_ff @(posedge i_clk) begin
@@ -231,13 +272,19 @@ module cla_upd_cpl
       wait_head_r      <= '0;
       wait_tail_r      <= '0;
       wait_count_r     <= '0;
+      done_hot_r       <= ENTRIES'(1);
       entry_ready_r    <= '0;
       entry_rdbk_r     <= '0;
+      write_ready_r    <= 1'b0;
+      write_rdbk_r     <= 1'b0;
       entry_read_r     <= '0;
       entry_cpl_sent_r <= '0;
       entry_acked_r    <= '0;
       entry_bad_r      <= '0;
+      entry_commit_r   <= '0;
+      entry_ctr_rd_r   <= '0;
       for (int e = 0; e < ENTRIES; e++) entry_bursts_r[e] <= '0;
+      for (int e = 0; e < ENTRIES; e++) wait_q_r[e] <= '0;
       write_r    <= '0;
       unsent_r   <= '0;
       phase_r    <= P_RDBK_FIRST;
@@ -269,21 +316,26 @@ module cla_upd_cpl
       // Reservation
       if (i_alloc) begin
         tail_r                   <= tail_r + 1'b1;
-        entry_ready_r[tail_r]    <= !i_alloc_wait;
-        entry_rdbk_r[tail_r]     <= i_alloc_rdbk;
         entry_read_r[tail_r]     <= i_alloc_read;
         entry_cpl_sent_r[tail_r] <= 1'b0;
         entry_acked_r[tail_r]    <= 1'b0;
         entry_bad_r[tail_r]      <= 1'b0;
+        entry_commit_r[tail_r]   <= i_alloc_cpl.opcode == OP_COMMIT;
+        entry_ctr_rd_r[tail_r]   <= i_alloc_cpl.opcode == OP_CTR_RD;
         if (i_alloc_wait) begin
+          wait_q_r[wait_tail_r] <= tail_r;
           wait_tail_r <= wait_tail_r + 1'b1;
         end
       end
 
-      if (i_done_valid) begin
-        entry_ready_r[done_entry] <= 1'b1;
-        wait_head_r               <= wait_head_r + 1'b1;
-      end
+      // Op results and the writer's entry
+      entry_ready_r <= entry_ready_nxt;
+      entry_rdbk_r  <= entry_rdbk_nxt;
+      wait_head_r   <= wait_head_nxt;
+      done_hot_r    <= ENTRIES'(1) << done_entry_nxt;
+      write_r       <= write_nxt;
+      write_ready_r <= entry_ready_nxt[write_nxt];
+      write_rdbk_r  <= entry_rdbk_nxt[write_nxt];
 
       if (retire) begin
         head_r <= head_r + 1'b1;
@@ -307,15 +359,12 @@ module cla_upd_cpl
           w_left_r <= w_left_r - 3'd1;
           if (w_left_r == 3'd1) w_valid_r <= 1'b0;
         end
-        if (burst_r && !aw_valid_r && !w_valid_r) begin
+        if (burst_end) begin
           burst_r <= 1'b0;
           case (burst_phase_r)
             P_RDBK_FIRST:  phase_r <= first_beats == 3'(RDBK_BEATS) ? P_CPL : P_RDBK_SECOND;
             P_RDBK_SECOND: phase_r <= P_CPL;
-            default: begin
-              phase_r <= P_RDBK_FIRST;
-              write_r <= write_r + 1'b1;
-            end
+            default:       phase_r <= P_RDBK_FIRST;
           endcase
         end
       end
@@ -343,7 +392,6 @@ module cla_upd_cpl
       // Restart after an error: rewrite every kept entry from the oldest
       if (i_restart && err_r) begin
         err_r            <= 1'b0;
-        write_r          <= head_r;
         unsent_r         <= count_r;
         phase_r          <= P_RDBK_FIRST;
         resp_r           <= head_r;
@@ -402,21 +450,23 @@ module cla_upd_cpl
       entry_page_next_r[tail_r] <= i_alloc_page_next;
       entry_cpl_addr_r[tail_r]  <= cpl_addr;
       entry_log_r[tail_r]       <= i_alloc_log;
-      if (i_alloc_wait) wait_q_r[wait_tail_r] <= tail_r;
-    end
-    if (i_done_valid && entry_rdbk_r[done_entry]) begin
-      entry_data_r[done_entry] <= i_done.data & read_mask(entry_log_r[done_entry].table_sel);
-    end
-    if (i_done_valid && entry_read_r[done_entry]) begin
-      entry_cpl_r[done_entry].ecc_corrected <= i_done.corrected && !i_done.uncorrectable;
-      entry_cpl_r[done_entry].ecc_uncorrectable <= i_done.uncorrectable;
     end
 
-    // The counter sum stays in the kept completion, so a failed completion
-    // write never repeats the read or the clear
-    if (i_done_valid && entry_cpl_r[done_entry].opcode == OP_CTR_RD) begin
-      entry_cpl_r[done_entry].packets <= i_done.data[PKT_CNT_W-1:0];
-      entry_cpl_r[done_entry].bytes   <= i_done.data[COUNTER_W-1:PKT_CNT_W];
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (done_hit[e] && entry_rdbk_r[e]) begin
+        entry_data_r[e] <= i_done.data & read_mask(entry_log_r[e].table_sel);
+      end
+      if (done_hit[e] && entry_read_r[e]) begin
+        entry_cpl_r[e].ecc_corrected     <= i_done.corrected && !i_done.uncorrectable;
+        entry_cpl_r[e].ecc_uncorrectable <= i_done.uncorrectable;
+      end
+
+      // The counter sum stays in the kept completion, so a failed completion
+      // write never repeats the read or the clear
+      if (done_hit[e] && entry_ctr_rd_r[e]) begin
+        entry_cpl_r[e].packets <= i_done.data[PKT_CNT_W-1:0];
+        entry_cpl_r[e].bytes   <= i_done.data[COUNTER_W-1:PKT_CNT_W];
+      end
     end
   end
 
@@ -449,14 +499,20 @@ module cla_upd_cpl
   assign o_axi_log_valid = o_err;
 
   // Op results
-  assign o_commit_done = i_done_valid && entry_cpl_r[done_entry].opcode == OP_COMMIT;
-  assign o_read_corr = i_done_valid && entry_read_r[done_entry] && i_done.corrected &&
-      !i_done.uncorrectable;
-  assign o_read_uncorr = i_done_valid && entry_read_r[done_entry] && i_done.uncorrectable;
+  assign o_commit_done = |(done_hit & entry_commit_r);
+  assign o_read_corr = |(done_hit & entry_read_r) && i_done.corrected && !i_done.uncorrectable;
+  assign o_read_uncorr = |(done_hit & entry_read_r) && i_done.uncorrectable;
   assign o_ecc_log_valid = o_read_corr || o_read_uncorr;
 
   always_comb begin
-    o_ecc_log          = entry_log_r[done_entry];
+    done_log = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (done_hot_r[e]) done_log = done_log | entry_log_r[e];
+    end
+  end
+
+  always_comb begin
+    o_ecc_log          = done_log;
     o_ecc_log.code     = o_read_uncorr ? LOG_READ_ECC : LOG_READ_CORR;
     o_ecc_log.syndrome = i_done.syndrome;
   end
@@ -465,7 +521,7 @@ module cla_upd_cpl
     o_event               = '0;
     o_event.valid         = o_ecc_log_valid;
     o_event.uncorrectable = o_read_uncorr;
-    o_event.table_sel     = entry_log_r[done_entry].table_sel;
+    o_event.table_sel     = done_log.table_sel;
   end
 
   // Status
@@ -491,6 +547,29 @@ module cla_upd_cpl
 
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> wait_count_r != '0);
+
+  a_done_hot_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(done_hot_r));
+
+  a_done_hot_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_hot_r == ENTRIES'(1) << wait_q_r[wait_head_r]);
+
+  a_write_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_ready_r == entry_ready_r[write_r] && write_rdbk_r == entry_rdbk_r[write_r]);
+
+  // The opcode flags stand for the stored completion while the entry is kept
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_flag_check
+    logic [PTR_W-1:0] age;
+    assign age = PTR_W'(e) - head_r;
+
+    a_opcode_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        COUNT_W'(age) < count_r |->
+        entry_commit_r[e] == (entry_cpl_r[e].opcode == OP_COMMIT) &&
+        entry_ctr_rd_r[e] == (entry_cpl_r[e].opcode == OP_CTR_RD));
+  end
 
   a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> out_r != '0);
@@ -531,6 +610,28 @@ module cla_upd_cpl
 `ifdef FORMAL
   f_no_alloc_at_restart :
   assert property (@(posedge i_clk) !i_rst_n || !(i_restart && err_r && i_alloc));
+
+  // The proof reads no array inside an assertion, so the words are taken out first
+  logic [PTR_W-1:0] proof_head_entry;
+  assign proof_head_entry = wait_q_r[wait_head_r];
+
+  f_done_hot_head :
+  assert property (@(posedge i_clk) !i_rst_n || done_hot_r == ENTRIES'(1) << proof_head_entry);
+
+  f_write_flags :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      write_ready_r == entry_ready_r[write_r] && write_rdbk_r == entry_rdbk_r[write_r]);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_flag_proof
+    logic    [PTR_W-1:0] age;
+    opcode_e             opcode;
+    assign age    = PTR_W'(e) - head_r;
+    assign opcode = entry_cpl_r[e].opcode;
+
+    f_opcode_flags :
+    assert property (@(posedge i_clk) !i_rst_n || COUNT_W'(age) >= count_r ||
+        entry_commit_r[e] == (opcode == OP_COMMIT) && entry_ctr_rd_r[e] == (opcode == OP_CTR_RD));
+  end
 `endif
 
 endmodule
