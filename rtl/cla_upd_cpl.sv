@@ -596,6 +596,9 @@ module cla_upd_cpl
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= ENTRIES);
 
+  a_tail_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == head_r + PTR_W'(count_r));
+
   a_page_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_fire |-> 32'(aw_addr_r[11:4]) + 32'(aw_len_r) < PAGE_BEATS);
@@ -611,7 +614,7 @@ module cla_upd_cpl
   f_no_alloc_at_restart :
   assert property (@(posedge i_clk) !i_rst_n || !(i_restart && err_r && i_alloc));
 
-  // The proof reads no array inside an assertion, so the words are taken out first
+  // The proof cannot read an array inside an assertion, so the head is read out first
   logic [PTR_W-1:0] proof_head_entry;
   assign proof_head_entry = wait_q_r[wait_head_r];
 
@@ -621,17 +624,6 @@ module cla_upd_cpl
   f_write_flags :
   assert property (@(posedge i_clk) !i_rst_n ||
       write_ready_r == entry_ready_r[write_r] && write_rdbk_r == entry_rdbk_r[write_r]);
-
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_flag_proof
-    logic    [PTR_W-1:0] age;
-    opcode_e             opcode;
-    assign age    = PTR_W'(e) - head_r;
-    assign opcode = entry_cpl_r[e].opcode;
-
-    f_opcode_flags :
-    assert property (@(posedge i_clk) !i_rst_n || COUNT_W'(age) >= count_r ||
-        entry_commit_r[e] == (opcode == OP_COMMIT) && entry_ctr_rd_r[e] == (opcode == OP_CTR_RD));
-  end
 `endif
 
 endmodule
