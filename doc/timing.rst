@@ -1070,3 +1070,120 @@ Command engine, address adds
   The completion writer works out the completion address and the next 4 KB
   page of a readback when an entry is stored, so starting a burst only
   selects.
+
+Completion unit
+---------------
+
+The completion unit (``cla_upd_cpl``) keeps up to four executed descriptors
+until their completions are written. Op results from ``cla_gen`` arrive in op
+order, and a small queue (``wait_q_r``) records the entry that each of them
+belongs to. The unit used to read that queue at its head and decode the index
+in the cycle of the result, so ``wait_head_r`` reached the write enables of
+every field of every entry through four nets of 81 to 103 loads, each driven
+by one gate. The same index selected the entry's opcode for the counter sum
+and ``o_commit_done``, and its table for the readback mask. With the second
+scrubber attempt the default build failed on these paths by 119.3 ps, where
+the release RTL had +103.1 ps, although the unit was the same in both (see
+`Scrubber pick`_).
+
+We now decode the head a cycle ahead. ``done_hot_r`` has one bit per entry
+and loads the decode of the entry that the next result will belong to,
+including a reservation that enters an empty queue in that cycle. An entry's
+write enables are then its own ``done_hot_r`` bit and flags ANDed with
+``i_done_valid``, which is a register of ``cla_gen``. The opcode tests are two
+flags per entry (``entry_commit_r`` and ``entry_ctr_rd_r``) written with the
+reservation, the readback mask comes from the entry's own table field, and the
+log entry of a read with an ECC error is an AND-OR over ``done_hot_r``.
+``wait_q_r`` is now reset, so the decode is exact from the first cycle.
+
+The burst writer had the same shape. ``start`` enables every burst register
+and waited on ``entry_ready_r[write_r]``, and the address select on
+``entry_rdbk_r[write_r]``. In a run of the unit alone with only the change
+above, that path fell from +221.9 ps to +36.9 ps. ``write_ready_r`` and
+``write_rdbk_r`` now hold these two flags for the entry at ``write_r``, loaded
+from the next-state values of the flags and of the pointer.
+
+Nothing changes at the ports. Every output keeps its value in every cycle.
+Assertions tie each new register to what it stands for: ``done_hot_r`` is
+one-hot and equals the decode of ``wait_q_r[wait_head_r]``, ``write_ready_r``
+and ``write_rdbk_r`` equal the flags of entry ``write_r``, and the opcode flags
+of every kept entry match its stored opcode. The first two are also proof
+properties of the ``cpl`` sets. The opcode flag check runs in simulation only,
+because as a proof property it took the base case of ``cpl_halt`` from about a
+minute to more than fifteen. Each of the three checks stopped ``upd_opcodes``
+on a copy of the RTL with a planted fault (the bypass into an empty queue left
+out of ``done_hot_r``, ``write_ready_r`` loaded from the current flags, and the
+commit flag set for ``CTR_RD``).
+
+For the unit alone we ran ``tools/synth.tcl`` as ``make synth`` runs it, with
+``-top cla_upd_cpl``, a file list of the four packages and the unit, and a
+constraint file with the 1667 ps clock and the port budgets of
+``syn/cla_top.sdc``. That run puts 333 ps of input delay on ``i_done_valid``,
+so the paths from it start later than in the block.
+
+=========================================  ==============  ==============
+Unit alone                                 Before          After
+=========================================  ==============  ==============
+Cells                                      10,016          9,981
+Registers                                  2,589           2,603
+Worst setup slack, layout estimate         +72 ps          +93 ps
+Worst setup slack, ideal clock             +86.7 ps        +86.8 ps
+Worst path from ``wait_head_r``            +94.4 ps        +1,078.6 ps
+Largest fan-out on that path               129             6
+Worst path into ``entry_data_r``           +94.4 ps        +271.3 ps
+Worst path into ``aw_addr_r``              +221.9 ps       +528.9 ps
+=========================================  ==============  ==============
+
+The worst path of the unit alone is the completion address add (``slot_r`` or
+``base_low_r`` to ``entry_cpl_addr_r``) in both runs, with a largest fan-out of
+14 before and 13 after.
+
+``make synth JOBS=2`` on the default build gave the figures below. The release
+RTL column is the run under `Overflow bank correction`_, and this change
+differs from it only in ``cla_upd_cpl``.
+
+=========================================  ==============  ==============  ==============
+Default build                              Release RTL     Scrubber,       This change
+                                                           attempt 2
+=========================================  ==============  ==============  ==============
+Cells                                      1,355,550       1,352,823       1,355,431
+Worst setup slack, layout estimate         +50 ps          +4 ps           0 ps
+Worst setup slack, ideal clock             +82.7 ps        -119.3 ps       -30.8 ps
+Total negative slack, ideal clock          0 ps            -6,767.4 ps     -563.9 ps
+Failing endpoints, ideal clock             0               192             28
+Command engine, fetch address add          +206.7 ps       +174.6 ps       +191.5 ps
+Command engine, completion address adds    +225.4 ps       +201.4 ps       +824.3 ps
+Command engine, readback page              +614.5 ps       +636.5 ps       +615.4 ps
+Command engine, any                        +103.1 ps       -119.3 ps       +135.0 ps
+Scrubber                                   +226.4 ps       +267.7 ps       -30.8 ps
+=========================================  ==============  ==============  ==============
+
+Every path into the command engine now has at least +135.0 ps, and its worst
+is the completion address add (``slot_r`` to ``entry_cpl_addr_r``, largest
+fan-out 13). ``make synth`` still fails on this change. All 28 failing
+endpoints are in the scrubber of the release RTL, from ``o_scrub_done`` of
+``cla_gen`` to ``word_r`` of ``cla_ecc`` (down to -30.8 ps), which this change
+did not touch. On a scrub return that path decodes the returned unit, selects
+its word and works out the next word before ``word_r`` loads. The second
+attempt in `Scrubber pick`_ keeps each walker's next word in ``step_r``, so
+that a return only selects, and the figure that counts is a run with both
+changes. The run took 34 minutes of
+wall time and 745 s of processor time at a peak of 3.9 GB, on a machine with a
+load average near 23.
+
+These checks passed on the RTL of this change:
+
+* ``make test TESTS="unit:upd* four_rule host_opcodes ctr_slverr_resume
+  reset_while_halted ring_* host_errors host_fetch_error host_cpl_error
+  host_case_commit_twice host_case_half_commit host_cpl_full
+  finding12_back_to_back_commit ctr_tbl_rd read_under_interlock" JOBS=2``,
+  25 tests;
+* the ``cpl`` property sets (``cpl_entries2``, ``cpl_entries4``,
+  ``cpl_reach`` and ``cpl_halt``, the last by k-induction in 24 s) and the
+  simulation of the SVA forms, as ``make formal`` runs them;
+* ``make mutants MUTANT_UNITS=upd``, 4 of 4 killed, with m016 and m018 moved
+  with their lines;
+* ``make lint-build`` and ``make elab`` on the default build.
+
+The rest of ``make test``, ``make formal`` and ``make lint``, and
+``make coverage`` and ``make pnr`` were not run on this change.
