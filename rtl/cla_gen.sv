@@ -318,39 +318,35 @@ module cla_gen
   logic        [NUM_UNITS-1:0] report_sel;
   logic                        report_any;
   scrub_done_t                 report_record;
-  logic        [NUM_UNITS-1:0] report_last_r;
-  logic        [NUM_UNITS-1:0] report_after;
+  logic        [NUM_UNITS-1:0] report_after_r;
   logic        [NUM_UNITS-1:0] held_after;
+  logic        [NUM_UNITS-1:0] below_after;
+  logic        [NUM_UNITS-1:0] below_held;
+  logic                        any_after;
 
   // Round robin from the unit after the last report. Idle units turn a scrub
   // around in a few cycles, and on an eight-tree build their reports alone
   // fill every cycle, so a fixed order would hold back the last units
   // (actions, counters, bank) for as long as keys run.
-  always_comb begin
-    report_after = '0;
-    for (int u = 1; u < NUM_UNITS; u++) begin
-      report_after[u] = report_after[u-1] | report_last_r[u-1];
+  //
+  // The units after the last report are kept as a mask register, and the
+  // first held unit is found with a prefix OR of log depth. The ripple form
+  // of both steps had about 30 gates in series on eight-tree builds.
+  function automatic logic [NUM_UNITS-1:0] below(input logic [NUM_UNITS-1:0] bits);
+    logic [NUM_UNITS-1:0] any_below;
+    any_below = bits << 1;
+    for (int step = 1; step < NUM_UNITS; step = step * 2) begin
+      any_below = any_below | (any_below << step);
     end
-  end
+    return any_below;
+  endfunction
 
-  assign held_after = scrub_held_r & report_after;
-
-  always_comb begin
-    report_sel = '0;
-    report_any = 1'b0;
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (held_after[u] && !report_any) begin
-        report_sel[u] = 1'b1;
-        report_any    = 1'b1;
-      end
-    end
-    for (int u = 0; u < NUM_UNITS; u++) begin
-      if (scrub_held_r[u] && !report_any) begin
-        report_sel[u] = 1'b1;
-        report_any    = 1'b1;
-      end
-    end
-  end
+  assign held_after  = scrub_held_r & report_after_r;
+  assign below_after = below(held_after);
+  assign below_held  = below(scrub_held_r);
+  assign any_after   = held_after != '0;
+  assign report_any  = scrub_held_r != '0;
+  assign report_sel  = any_after ? held_after & ~below_after : scrub_held_r & ~below_held;
 
   always_comb begin
     report_record = '0;
@@ -366,14 +362,14 @@ module cla_gen
       cancel_sent_r      <= '0;
       o_acc_cancel       <= '0;
       o_scrub_done_valid <= 1'b0;
-      report_last_r      <= '0;
+      report_after_r     <= '0;
     end else begin
       scrub_out_r        <= (scrub_out_r & ~scrub_ret) | (scrub_dispatch ? scrub_sel : '0);
       scrub_held_r       <= (scrub_held_r & ~report_sel) | scrub_ret;
       cancel_sent_r      <= (cancel_sent_r | cancel_nxt) & ~scrub_ret;
       o_acc_cancel       <= cancel_nxt;
       o_scrub_done_valid <= report_any;
-      if (report_any) report_last_r <= report_sel;
+      if (report_any) report_after_r <= any_after ? below_after : below_held;
     end
   end
 
