@@ -272,10 +272,14 @@ module cla_ctr
     end
   end
 
+  // Every macro row gets its own address and write enable, masked by its row
+  // decode. read_slot_r selects all three pins, and with shared pins one gate
+  // drove the same pin of every macro of a copy, far too slow at 24 macros.
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     cla_ram_sp #(
-        .WIDTH(WORD_W),
-        .DEPTH(ACTIONS)
+        .WIDTH    (WORD_W),
+        .DEPTH    (ACTIONS),
+        .ROW_GATES(1'b1)
     ) u_ram (
         .i_clk  (i_clk),
         .i_cs   (ram_cs[c]),

@@ -150,6 +150,12 @@ module cla_ram_sp #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [   PAD_W-1:0] row_rdata  [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
+`ifndef SYNTHESIS
+    // Read only by the check at the end, through a hierarchical name
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic row_pins_match;
+    /* verilator lint_on UNUSEDSIGNAL */
+`endif
 
     // Zero-padded address and data
     if (ADDR_W >= MACRO_AW) begin : g_addr
@@ -211,6 +217,17 @@ module cla_ram_sp #(
         end
       end
     end
+
+`ifndef SYNTHESIS
+    // Every row whose chip select is up sees the shared address and write
+    // enable, for the check at the end
+    always_comb begin
+      row_pins_match = 1'b1;
+      for (int r = 0; r < ROWS; r++) begin
+        if (row_cs[r] && (row_addr[r] != macro_addr || row_we[r] != i_we)) row_pins_match = 1'b0;
+      end
+    end
+`endif
 
     // Macro tiles
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -295,6 +312,12 @@ module cla_ram_sp #(
   end else begin : g_macros_hold
     a_read_hold :
     assert property (@(posedge i_clk) checking && !(i_cs && !i_we) |=> $stable(o_rdata));
+
+    // A selected row must see the address and write enable of the port
+    if (ROW_GATES) begin : g_row_gates
+      a_row_pins :
+      assert property (@(posedge i_clk) checking |-> g_macros.row_pins_match);
+    end
   end
 `endif
 
