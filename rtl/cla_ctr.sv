@@ -42,6 +42,7 @@ module cla_ctr
   localparam int unsigned SEGMENTS = ecc_segments(COUNTER_W);
   localparam int unsigned LOOKUP_DELAY = ctr_lookup_delay(NODE_STAGES, BUCKET_STAGES);
   localparam logic FIRST_COPY = 1'(LOOKUP_DELAY % 2);
+  localparam int unsigned RAM_ADDR_W = ACTIONS > 1 ? $clog2(ACTIONS) : 1;
 
   // The add is split at these widths. The low parts are added in one cycle
   // beside the upper parts plus one, and the next cycle only picks by carry.
@@ -246,8 +247,11 @@ module cla_ctr
   logic [      COPIES-1:0][ACTION_IDX_W-1:0] register_index;
   logic [      COPIES-1:0]                   ram_cs;
   logic [      COPIES-1:0]                   ram_we;
-  logic [ACTION_IDX_W-1:0]                   ram_addr       [COPIES];
   logic [      WORD_W-1:0]                   ram_rdata      [COPIES];
+  // A build with fewer actions reads only the low bits of the index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACTION_IDX_W-1:0]                   ram_addr       [COPIES];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_cs = i_lk_valid || issue;
 
@@ -284,7 +288,7 @@ module cla_ctr
         .i_clk  (i_clk),
         .i_cs   (ram_cs[c]),
         .i_we   (ram_we[c]),
-        .i_addr (ram_addr[c]),
+        .i_addr (ram_addr[c][RAM_ADDR_W-1:0]),
         .i_wdata(write_word_r[c]),
         .o_rdata(ram_rdata[c])
     );
@@ -838,14 +842,15 @@ module cla_ctr
 
   always @(posedge i_clk) begin
     for (int c = 0; c < COPIES; c++) begin
-      if (!clear_done_r && ram_cs[c] && ram_we[c]) shadow[c][ram_addr[c]] <= '0;
+      if (!clear_done_r && ram_cs[c] && ram_we[c]) shadow[c][ram_addr[c][RAM_ADDR_W-1:0]] <= '0;
     end
-    if (clear_done_r && s3_valid_r && s3_write_r) shadow[s3_copy_r][s3_index_r] <= new_value;
+    if (clear_done_r && s3_valid_r && s3_write_r)
+      shadow[s3_copy_r][s3_index_r[RAM_ADDR_W-1:0]] <= new_value;
   end
 
   a_base_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && clear_done_r && !base_bad |-> base == shadow[s2_copy_r][s2_index_r]);
+      s2_valid_r && clear_done_r && !base_bad |-> base == shadow[s2_copy_r][s2_index_r[RAM_ADDR_W-1:0]]);
 
   a_lookup_not_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_valid |-> s4_valid_r);

@@ -32,6 +32,7 @@ module cla_res_action
 
   localparam int unsigned ACTION_WORD_W = ecc_word_w(ACTION_W);
   localparam int unsigned ACTION_CHECK_W = ecc_check_w(ACTION_W);
+  localparam int unsigned ACTION_ADDR_W = ACTIONS > 1 ? $clog2(ACTIONS) : 1;
 
   // Clear after reset
   logic                    clear_done_r;
@@ -124,7 +125,10 @@ module cla_res_action
   // ---------------------------------------------------------------------------
   logic                      ram_cs;
   logic                      ram_we;
+  // A build with fewer actions reads only the low bits of the index
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  ACTION_IDX_W-1:0] ram_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ ACTION_WORD_W-1:0] ram_wdata;
   logic [ ACTION_WORD_W-1:0] ram_rdata;
   logic [ ACTION_WORD_W-1:0] host_word;
@@ -171,7 +175,7 @@ module cla_res_action
       .i_clk  (i_clk),
       .i_cs   (ram_cs),
       .i_we   (ram_we),
-      .i_addr (ram_addr),
+      .i_addr (ram_addr[ACTION_ADDR_W-1:0]),
       .i_wdata(ram_wdata),
       .o_rdata(ram_rdata)
   );

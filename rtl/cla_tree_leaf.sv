@@ -28,13 +28,17 @@ module cla_tree_leaf
 
   localparam int unsigned BUCKETS = buckets(NUM_TREES, BUCKET_STAGES);
   localparam int unsigned LEAF_CHECK_W = ecc_check_w(LEAF_W);
+  localparam int unsigned LEAF_ADDR_W = LEAVES_PER_TREE > 1 ? $clog2(LEAVES_PER_TREE) : 1;
   localparam logic [MASK_W-1:0] STAGE_MASK = MASK_W'((32'd1 << BUCKET_STAGES) - 1);
 
   // SRAM port
   logic                   lookup_read;
   logic                   leaf_cs;
   logic                   leaf_we;
+  // A build with fewer leaves reads only the low bits of the index
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ LEAF_IDX_W-1:0] leaf_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LEAF_WORD_W-1:0] leaf_wdata;
   logic [LEAF_WORD_W-1:0] leaf_rdata;
 
@@ -53,7 +57,7 @@ module cla_tree_leaf
       .i_clk  (i_clk),
       .i_cs   (leaf_cs),
       .i_we   (leaf_we),
-      .i_addr (leaf_addr),
+      .i_addr (leaf_addr[LEAF_ADDR_W-1:0]),
       .i_wdata(leaf_wdata),
       .o_rdata(leaf_rdata)
   );
