@@ -45,8 +45,10 @@ is unchanged. The index widths of the descriptors, the slots and the ports
 stay those of the full depths, so on the reduced build the leaf, action and
 counter RAMs take only the low bits of a 13-bit index. The engine refuses a
 host index past the reduced depth, but an action index carried by a rule slot
-is not checked and wraps around. slang reports these three truncations, and
-the reduced build is not one of the lint builds.
+is not checked and wraps around. The three units take the low bits
+explicitly, so ``make lint-build`` passes with the parameters of
+``PNR_BUILD``, although the reduced build is not one of the builds of
+``make lint``.
 
 The reduced build keeps these kinds of storage:
 
@@ -62,7 +64,7 @@ Flop arrays of the RAM wrapper          node RAM of level 0, base RAMs of levels
 Flop registers                          overflow bank (8 entries), key profiles
 ======================================  ==============================================
 
-Synthesis gives 115,932 cells (31,075 registers) and 79 macros for this
+Synthesis gives 115,843 cells (31,075 registers) and 79 macros for this
 build. That is more than the 80,000 cells we aimed at, because the key
 extractor, the command engine and the register block do not shrink with the
 parameters, and the flop arrays of the first tree levels keep their fixed
@@ -100,14 +102,14 @@ The detailed route step of the flow stops with an error when a net is left
 unrouted, so a finished route step means that every net was routed.
 
 The slack checks of ``make synth`` are printed for the reduced build but do
-not stop the layout, because the layout is judged after route. The check
-with ideal clocks times the netlist before any buffer is placed, and on this
-release's RTL the reduced build misses the clock there by 731.1 ps at 448
-endpoints. Every one of them starts at ``read_slot_r`` of ``cla_ctr``, whose
-gates drive the same address or enable pin of all 24 counter macros of a
-copy. The layout estimate of synthesis meets the clock by 37 ps, and after
-route every path meets it (see `Results`_). A netlist that synthesis did not
-write still stops the run.
+not stop the layout, because the layout is judged after route. A netlist that
+synthesis did not write still stops the run. On this release's RTL both
+checks pass on the reduced build, +17.9 ps with ideal clocks and +45 ps by the
+layout estimate, so ``make pnr`` prints no synthesis miss. Before the counter
+RAMs got an address and write enable per macro row, the check with ideal
+clocks missed by 731.1 ps at 448 counter macro pins, all behind
+``read_slot_r`` of ``cla_ctr`` (see section "Counter read slot" of the
+page "Synthesis timing").
 
 ``make pnr`` also proves the routed netlist equal to the RTL and runs
 ``four_rule`` and ``random_lookup`` on it from unknown values (see
@@ -116,7 +118,7 @@ write still stops the run.
 Results
 -------
 
-The figures are from one run of ``make pnr JOBS=3`` on the reduced build
+The figures are from one run of ``make pnr JOBS=2`` on the reduced build
 (``min-t1-n4-b4-o8-d292-2048-512-2048``) and this release's RTL, after
 detailed route. The clock is 1,667 ps at both corners, and the power is the
 flow's estimate with its default switching activity, not from a simulation.
@@ -124,9 +126,9 @@ flow's estimate with its default switching activity, not from a simulation.
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
 ==================================  ===============  ===============
-Setup WNS                           +176.0 ps        +617.9 ps
+Setup WNS                           +215.2 ps        +629.4 ps
 Setup TNS                           0 ps             0 ps
-Hold WNS                            +22.0 ps         +9.4 ps
+Hold WNS                            +30.6 ps         +8.2 ps
 Hold TNS                            0 ps             0 ps
 Total power                         171 mW           189 mW
 ==================================  ===============  ===============
@@ -139,30 +141,33 @@ Total power                         171 mW           189 mW
      - Value
    * - Standard cells, taps included,
        fill cells not
-     - 155,642
+     - 159,884
    * - Macros
      - 79
    * - Core area
-     - 138,127 um\ :sup:`2`
+     - 138,107 um\ :sup:`2`
    * - Utilization (macros included)
-     - 42.1 %
+     - 42.2 %
    * - Router DRC violations
      - 0
    * - Unrouted nets
      - 0
 
 The layout met the 1,667 ps clock at both corners at the first attempt, as
-the runs on earlier RTL did. The run on the RTL before the overflow bank's
+the runs on earlier RTL did. The run on the RTL before the counter macros got
+their row pins gave +176.0 ps of setup slack at WC and +22.0 ps and +9.4 ps of
+hold slack, with 155,642 cells. The run on the RTL before the overflow bank's
 correction moved into a cycle of its own gave +241.9 ps of setup slack at WC
 and +4.8 ps of hold slack at BC, and the run on the RTL before this release
 +211.2 ps and +10.3 ps.
 
 Hold at the inputs needs many buffers, because the input delay of 40 ps is
 taken against the clock at the port while the clock reaches the registers
-through the clock tree. Hold repair inserted 11,897 buffers at the clock tree
-step and 3,308 more after global route, and the worst hold endpoints during
-repair were the registers right behind the key port (``in_flow_r`` and
-``in_len_r`` of ``cla_key``).
+through the clock tree. Hold repair inserted 11,260 buffers at the clock tree
+step and 5,843 more after global route, which is most of the growth in cells
+over the run before (11,897 and 3,308 there). The worst hold endpoints at the
+clock tree step were registers right behind the key port (``in_hdr_r`` of
+``cla_key``), and after global route ``ready_r`` of ``cla_gen``.
 
 Equivalence
 -----------
@@ -198,18 +203,16 @@ answer fails it, as it fails the two proofs, whose budget is
      - Wall time
    * - Synthesized netlist against the RTL
      - equal
-     - 5.2 min
+     - 106 s
    * - Routed netlist against the synthesized
        netlist, register by register
      - equal
-     - 52 s
+     - 15 s
    * - The same with a planted fault (instance
-       ``_115799_``)
-     - difference found at the
-       data input of
-       ``child_low_r`` of tree
-       level 1
-     - 29 s
+       ``_115530_``)
+     - difference found at
+       ``o_csr_awready``
+     - 13 s
 
 These were also run by hand with ``tools/netlist_equiv.py``, on the netlists
 of the RTL before the overflow bank's change:
@@ -247,7 +250,7 @@ starts unknown.
 ``four_rule`` and ``random_lookup`` passed on the routed netlist of the
 reduced build, with every control output known at each of 4,882 and 28,095
 clock edges, so the block leaves reset with its control outputs known. The
-two tests took 53 s together.
+two tests took 35 s together.
 
 What was run
 ------------
@@ -255,34 +258,34 @@ What was run
 These were run on the reduced build, on an eight-core machine shared with
 other jobs (load average 16 to 28):
 
-* ``make pnr JOBS=3`` on this release's RTL: synthesis (with its slack
-  miss), the flow to GDS, the summary, the three proofs and the gate-level
-  run passed, and ``make pnr`` exited 0. It took 49 minutes of wall time:
-  3 minutes of synthesis, 39 minutes of flow, 7 minutes of proofs and 1 minute
-  of gate-level tests. The flow's steps peaked at 2.7 GB.
-* ``make pnr JOBS=2`` pinned to two cores, run again on the same RTL
-  before this release's changes of simulation checks: every step passed
-  again with the same figures (setup +176.0 ps at WC, hold +22.0 ps and +9.4 ps, 155,642 cells,
-  0 DRC violations, both proofs and the planted fault, both gate-level
-  tests at 4,882 and 28,095 edges), in about 20 minutes at a load average
-  of 12 to 17 on the other cores. This release then changed only
-  assertions and one flag that only an assertion reads, and ``make pnr``
-  was not run again on it.
-* On the RTL before the overflow bank's change: ``make pnr JOBS=3`` as the
-  make include stood then stopped after synthesis (the slack miss, -837.1 ps
-  with ideal clocks and one command engine path at -55.6 ps), in 3 minutes.
-  Its proof of the synthesized netlist passed. ``make pnr-layout -o synth``
-  on the same netlist then passed (+241.9 ps and +4.8 ps, 151,749 cells,
-  32 minutes of flow), and so did ``make pnr-gates`` and the proofs named
-  above.
-* ``make test`` ran only ``builder_update_seed43`` on the reduced build and
-  this release's RTL (``make test`` with the parameters of ``PNR_BUILD``,
-  ``TESTS=builder_update_seed43`` and ``JOBS=1``), which passed in 16 s in
-  the simulator. The other tests of the list were not run on it. The
-  checks of the earlier release on it (66 of 69 tests passed, ``latency``
-  36 cycles, ``regs_header`` failing by design because the register header
-  gives the full depths, ``ovf_directed`` failing on this build shape) are of
-  the RTL before this release.
+* ``make pnr JOBS=2`` pinned to two cores, on this release's RTL:
+  synthesis (with no slack miss), the flow to GDS, the summary, the three
+  proofs and the gate-level run passed, and ``make pnr`` exited 0 with the
+  figures above. It took 20 minutes of wall time: 2 minutes of synthesis,
+  16 minutes of flow, 2.3 minutes of proofs and 35 s of gate-level tests.
+  The flow's steps peaked at 2.6 GB.
+* ``make pnr JOBS=2`` pinned to two cores, on the RTL just before the leaf,
+  action and counter units took the low index bits explicitly: every step
+  passed with the same figures, in 26 minutes (the proof of the
+  synthesized netlist took 3.9 minutes, and the planted fault was found in
+  14 s).
+* Earlier RTL: ``make pnr JOBS=3`` on the RTL before the counter row pins
+  passed in 49 minutes (setup +176.0 ps at WC, hold +22.0 ps and +9.4 ps,
+  155,642 cells, both gate-level tests at 4,882 and 28,095 edges) after
+  printing the synthesis miss, and ``make pnr JOBS=2`` on the RTL just
+  before it gave the same figures in about 20 minutes. On the RTL before
+  the overflow bank's change ``make pnr JOBS=3`` stopped after synthesis,
+  as the make include stood then, and ``make pnr-layout -o synth`` on the
+  same netlist passed (+241.9 ps and +4.8 ps, 151,749 cells, 32 minutes of
+  flow).
+* ``make test`` ran only ``builder_update_seed43`` on the reduced build, on
+  the RTL before the counter row pins (``make test`` with the parameters of
+  ``PNR_BUILD``, ``TESTS=builder_update_seed43`` and ``JOBS=1``), which
+  passed in 16 s in the simulator. The other tests of the list were not run
+  on it. The checks of the earlier release on it (66 of 69 tests passed,
+  ``latency`` 36 cycles, ``regs_header`` failing by design because the
+  register header gives the full depths, ``ovf_directed`` failing on this
+  build shape) are of still older RTL.
 
 Not run: a DRC or LVS check beyond the router's own, a power estimate from
 simulated activity, and the layout of any other build.

@@ -1070,3 +1070,109 @@ Command engine, address adds
   The completion writer works out the completion address and the next 4 KB
   page of a readback when an entry is stored, so starting a burst only
   selects.
+
+Counter read slot
+-----------------
+
+``make synth`` on the layout's reduced build (``PNR_BUILD`` in the Makefile)
+missed the clock with ideal clocks by 731.1 ps at 448 endpoints. All of them
+were address and write-enable pins of the counter macros, and all started at
+``read_slot_r`` of ``cla_ctr``. A counter copy of that build is 2,048 words of
+102 bits, tiled from 24 ``fakeram7_256x34`` macros in 8 rows of 3.
+``read_slot_r[c]`` selects the chip select, the write enable and the address
+of copy c, and the RAM wrapper took one address and one write enable to every
+macro of the copy. The register itself therefore drove all 24 write-enable
+pins (140 fF on its output), and each address select drove 24 address pins
+(130 fF). In the default build the same nets reach the 96 macros of a copy,
+but in the run of the unit at that size (below) the timing of synthesis gave
+the 112 loads of ``read_slot_r`` only 20 fF and found no failing path. The
+miss therefore showed on the reduced build alone.
+
+The counter RAMs now set ``ROW_GATES`` of ``cla_ram_sp``, as the bucket
+stages do. Every macro row gets its own address and write enable, masked by
+its row decode, so each net in front of the chip-select, write-enable and
+address pins of the counters drives the three macros of one row, as the
+synthesized netlist shows. ``read_slot_r`` and every value and cycle at
+the ports of ``cla_ctr`` are unchanged. A new assertion of the wrapper
+(``a_row_pins``) checks at every edge that a row whose chip select is up sees
+the address and write enable of the port. With the write enable of row r
+taken from the decode of row r + 1, in a copy of the RTL, it fails at the
+first write of the memory clear in ``ctr_random``. The data pins still take
+``write_word_r`` straight from its register, one macro per row (8 in the
+reduced build and 32 in the default build), and they are far from critical.
+
+The reduced build, ``make synth`` with the parameters of ``PNR_BUILD`` and
+``JOBS=2``, before and after the change:
+
+=========================================  ======================  ======================
+Figure                                     Before                  After
+=========================================  ======================  ======================
+Cells                                      115,932                 115,843
+Registers                                  31,075                  31,075
+Area                                       54,312 um\ :sup:`2`     54,296 um\ :sup:`2`
+Worst setup slack, layout estimate         +37 ps                  +45 ps
+Worst setup slack, ideal clock             -731.1 ps               +17.9 ps
+Total negative slack, ideal clock          -296,689.4 ps           0 ps
+Failing endpoints, ideal clock             448                     0
+Counters group, ideal clock                -731.1 ps               +230.8 ps
+Counter macro pins, ideal clock            -731.1 ps               +735.4 ps
+=========================================  ======================  ======================
+
+``make synth`` now passes on this build. The counters group ends at
+``sum_packet_hi_up_r``, the split add of the host return. The worst path to a
+counter macro pin runs from ``fix_valid_r`` of the resolver through the
+lookup index select and the row decode to a write enable, and the worst path
+from ``read_slot_r`` has +923.8 ps. We took the last two figures from a second
+run with two extra register groups, which gave the same netlist figures. The
+worst path of the whole build is now in the command engine (``hdr_r`` to
+``page_next_r`` of the executor, +17.9 ps), which had +70.2 ps in the run
+before. Its RTL did not change, so the move is the run-to-run spread described
+under `Tree level paths`_.
+
+For the default build we synthesized ``cla_ctr`` alone, with ``make synth
+TOP=cla_ctr TOP_PARAMS="NODE_STAGES=12 BUCKET_STAGES=8"``, the block's
+constraints set on the unit (``SYNTH_SDC`` with ``current_design cla_ctr``)
+and one register group for the whole unit (``SYNTH_GROUPS``). The unit's
+inputs then carry the 333 ps input budget of the block, where in the block
+they come from registers of ``cla_gen`` and ``cla_res``, so the paths that
+start at its ports look worse here than they are. The same run with
+``ACTIONS=2048`` gives the unit as the reduced build has it.
+
+=========================================  ===========  ===========  ===========  ===========
+Figure                                     8K, before   8K, after    2K, before   2K, after
+=========================================  ===========  ===========  ===========  ===========
+Cells                                      7,949        8,526        5,434        5,587
+Worst setup slack, layout estimate         +33 ps       +24 ps       +22 ps       +12 ps
+Worst setup slack, ideal clock             +210.7 ps    +196.8 ps    -870.3 ps    +202.6 ps
+Counter macro pins, ideal clock            +372.1 ps    +208.7 ps    -870.3 ps    +738.7 ps
+=========================================  ===========  ===========  ===========  ===========
+
+In the default build the row gates cost about 160 ps at the macro pins,
+because a late chip select (``i_acc_cancel`` through the pick of a free slot)
+now also passes the decode of 32 rows. The pins keep +208.7 ps against the
+full input budget, and the unit's worst path is still the syndrome of the
+read word (+196.8 ps). The full default build was not synthesized again with
+this change.
+
+We also made the RAM ports of the leaf, action and counter units take the
+low bits of the index explicitly, which changes no logic (the same
+``make synth`` figures on the reduced build) and lets ``make lint-build``
+pass with the parameters of ``PNR_BUILD``. These checks passed on the
+final RTL:
+
+* ``make test TESTS="unit:ctr* unit:res* unit:tree*"``, 16 tests;
+* ``make test TESTS="ctr_repeat_hits ctr_read_clear_traffic
+  ctr_slverr_resume ctr_tbl_rd ctr_ecc_inject four_rule latency
+  random_lookup"`` on the default build, with ``latency`` at 64 cycles;
+* ``make lint-build`` on the default build and with the parameters of
+  ``PNR_BUILD``, and ``make elab``;
+* ``MUTANT_UNITS=ctr make mutants``, whose three rows moved with their
+  lines (m023 and m025 killed by ``ctr_ecc``, m024 by ``ctr_random``), and
+  ``MUTANT_UNITS=res make mutants`` for the two rows of the action unit
+  that moved (m012, m013 and m014 killed by ``res_random``);
+* ``make pnr``, whose figures are in section "Results" of the page
+  "Layout".
+
+The rest of ``make test``, ``make lint`` on the other shipped builds,
+``make formal``, ``make coverage`` and ``make synth`` on the full default
+build were not run on this change.
