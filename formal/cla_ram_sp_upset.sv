@@ -29,7 +29,6 @@ module cla_ram_sp #(
 
   localparam int unsigned BIT_W = WIDTH > 1 ? $clog2(WIDTH) : 1;
 
-  logic [ WIDTH-1:0] mem          [DEPTH];
   logic [ DEPTH-1:0] upset_held;
   logic [ WIDTH-1:0] rdata_r;
 
@@ -47,16 +46,15 @@ module cla_ram_sp #(
   assign read = i_cs && !i_we;
 
   // A write in the same cycle wins over an upset of its word
-  always_comb begin
-    upset = 1'b0;
-    for (int w = 0; w < DEPTH; w++) begin
-      if (upset_addr == ADDR_W'(w)) upset = upset_request && !upset_held[w];
-    end
-    if (32'(upset_bit) >= WIDTH || (write && i_addr == upset_addr)) upset = 1'b0;
-  end
+  assign upset = upset_request && 32'(upset_addr) < DEPTH && 32'(upset_bit) < WIDTH &&
+      !upset_held[upset_addr] && !(write && i_addr == upset_addr);
   assign upset_mask = WIDTH'(1) << upset_bit;
 
-  // Words as flops, which the provers take as they are
+  // The provers get packed words and a loop over them, so that none of them
+  // maps a memory. The simulator gets an array, which it indexes directly.
+`ifdef FORMAL
+  logic [DEPTH-1:0][WIDTH-1:0] mem;
+
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < DEPTH; w++) begin
       if (write && i_addr == ADDR_W'(w)) begin
@@ -78,6 +76,24 @@ module cla_ram_sp #(
       end
     end
   end
+`else
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (write && 32'(i_addr) < DEPTH) begin
+      mem[i_addr] <= i_wdata;
+      upset_held[i_addr] <= 1'b0;
+    end
+    if (upset) begin
+      mem[upset_addr] <= mem[upset_addr] ^ upset_mask;
+      upset_held[upset_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read) rdata_r <= 32'(i_addr) < DEPTH ? mem[i_addr] : '0;
+  end
+`endif
 
   assign o_rdata = rdata_r;
 
