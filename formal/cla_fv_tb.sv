@@ -199,6 +199,59 @@ module cla_fv_tb;
       .i_second_action (or_second_action)
   );
 
+  // Scrub and host writes of a tree and of a bucket unit
+  localparam int unsigned ST_STAGES = 4;
+
+  logic                               st_rst_n;
+  logic                               st_valid;
+  logic                               st_gen;
+  logic    [ST_STAGES-1:0][KEY_W-1:0] st_level_key;
+  logic                               st_op_valid;
+  acc_op_t                            st_op;
+  logic                               st_cancel;
+  logic    [         15:0]            st_watch_node;
+  logic    [         15:0]            st_watch_leaf;
+
+  cla_scrub_tree_fv #(
+      .NODE_STAGES(ST_STAGES),
+      .LEVEL      (0)
+  ) u_scrub_tree (
+      .i_clk       (clk),
+      .i_rst_n     (st_rst_n),
+      .i_valid     (st_valid),
+      .i_gen       (st_gen),
+      .i_level_key (st_level_key),
+      .i_op_valid  (st_op_valid),
+      .i_op        (st_op),
+      .i_cancel    (st_cancel),
+      .i_watch_node(st_watch_node),
+      .i_watch_leaf(st_watch_leaf)
+  );
+
+  localparam int unsigned SB_STAGES = 2;
+
+  logic                                 sb_rst_n;
+  tree_out_t                            sb_in;
+  logic      [SB_STAGES-1:0][KEY_W-1:0] sb_stage_key;
+  logic                                 sb_op_valid;
+  acc_op_t                              sb_op;
+  logic                                 sb_cancel;
+  logic      [         15:0]            sb_watch;
+
+  cla_scrub_bkt_fv #(
+      .BUCKET_STAGES(SB_STAGES),
+      .STAGE        (1)
+  ) u_scrub_bkt (
+      .i_clk      (clk),
+      .i_rst_n    (sb_rst_n),
+      .i_in       (sb_in),
+      .i_stage_key(sb_stage_key),
+      .i_op_valid (sb_op_valid),
+      .i_op       (sb_op),
+      .i_cancel   (sb_cancel),
+      .i_watch    (sb_watch)
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -327,6 +380,79 @@ module cla_fv_tb;
     or_second_action = ACTION_IDX_W'($urandom);
   endtask
 
+  // Ops and lookups on the first few words, where the watched ones are. Roots
+  // point at level 0 or straight at a leaf, so lookups reach both.
+  task automatic drive_scrub_tree();
+    int unsigned pick;
+    root_t       root;
+    st_rst_n = ($urandom % 40000) != 0;
+    st_valid = chance(offer_percent);
+    st_gen   = chance(50);
+    foreach (st_level_key[l]) st_level_key[l] = KEY_W'({$urandom, $urandom});
+    st_op_valid = chance(40);
+    st_op = '0;
+    pick = $urandom % 100;
+    st_op.table_sel = pick < 35 ? TBL_NODE : pick < 55 ? TBL_BASE : pick < 80 ? TBL_LEAF : TBL_ROOT;
+    st_op.stage = chance(80) ? '0 : LEVEL_W'($urandom % ST_STAGES);
+    st_op.index = 16'($urandom % 4);
+    st_op.gen = chance(50);
+    pick = $urandom % 100;
+    if (pick < 40) begin
+      st_op.write_a = chance(70);
+      st_op.write_b = !st_op.write_a || chance(50);
+    end else if (pick < 60) begin
+      st_op.read = 1'b1;
+    end else begin
+      st_op.scrub = 1'b1;
+    end
+    for (int w = 0; w < 8; w++) st_op.data_a[w*32+:32] = $urandom;
+    st_op.data_b = {$urandom, $urandom};
+    if (st_op.table_sel == TBL_ROOT) begin
+      root = '0;
+      root.valid = chance(90);
+      root.is_leaf = chance(40);
+      root.index = LEAF_IDX_W'($urandom % 4);
+      st_op.data_b = DATA_B_W'(root);
+    end
+    st_cancel = chance(10);
+    st_watch_node = 16'($urandom % 4);
+    st_watch_leaf = 16'($urandom % 4);
+  endtask
+
+  task automatic drive_scrub_bkt();
+    int unsigned pick;
+    sb_rst_n = ($urandom % 60000) != 0;
+    sb_in = '0;
+    sb_in.valid = chance(offer_percent);
+    sb_in.gen = chance(50);
+    sb_in.hit = chance(80);
+    sb_in.error = chance(5);
+    sb_in.malformed = sb_in.error && chance(50);
+    sb_in.corrected = chance(5);
+    sb_in.bucket = BUCKET_W'($urandom % 4);
+    sb_in.slot_mask = MASK_W'($urandom);
+    foreach (sb_stage_key[j]) sb_stage_key[j] = KEY_W'({$urandom, $urandom});
+    sb_op_valid = chance(40);
+    sb_op = '0;
+    sb_op.table_sel = chance(60) ? TBL_SLOT : TBL_VIS;
+    sb_op.stage = LEVEL_W'($urandom % SB_STAGES);
+    sb_op.index = 16'($urandom % 4);
+    sb_op.gen = chance(50);
+    pick = $urandom % 100;
+    if (pick < 40) begin
+      sb_op.write_a = sb_op.table_sel == TBL_SLOT && chance(70);
+      sb_op.write_b = !sb_op.write_a || chance(50);
+    end else if (pick < 60) begin
+      sb_op.read = 1'b1;
+    end else begin
+      sb_op.scrub = 1'b1;
+    end
+    for (int w = 0; w < 8; w++) sb_op.data_a[w*32+:32] = $urandom;
+    sb_op.data_b = {$urandom, $urandom};
+    sb_cancel = chance(10);
+    sb_watch = 16'($urandom % 4);
+  endtask
+
   // Events that show the properties were exercised
   int unsigned writes_sent;
   int unsigned writes_pergen;
@@ -343,6 +469,11 @@ module cla_fv_tb;
   int unsigned order_compares;
   int unsigned order_rule_decided;
   int unsigned order_equal;
+  int unsigned scrub_writes[2];
+  int unsigned scrub_writebacks[2];
+  int unsigned scrub_lookups[2];
+  int unsigned scrub_returns[2];
+  int unsigned scrub_races[2];
 
   always @(posedge clk) begin
     if (u_interlock.rst_n && u_interlock.write_sent) writes_sent++;
@@ -367,6 +498,36 @@ module cla_fv_tb;
         order_rule_decided++;
       if (or_first_prio == or_second_prio && or_first_rule_id == or_second_rule_id) order_equal++;
     end
+    if (u_scrub_tree.rst_n) begin
+      scrub_writes[0] += u_scrub_tree.u_node_word.host_lands + u_scrub_tree.u_base0_word.host_lands +
+          u_scrub_tree.u_base1_word.host_lands + u_scrub_tree.u_leaf_word.host_lands;
+      scrub_writebacks[0] += u_scrub_tree.u_node_word.writeback +
+          u_scrub_tree.u_base0_word.writeback + u_scrub_tree.u_base1_word.writeback +
+          u_scrub_tree.u_leaf_word.writeback;
+      scrub_lookups[0] += (u_scrub_tree.level_check_r && u_scrub_tree.level_node_known_r) +
+          (u_scrub_tree.leaf_lookup_r[1] && u_scrub_tree.leaf_known_r);
+      scrub_returns[0] += u_scrub_tree.ret_valid && (u_scrub_tree.node_read ||
+          u_scrub_tree.base_read != '0 || u_scrub_tree.leaf_read);
+      scrub_races[0] += (u_scrub_tree.u_node_word.writeback && u_scrub_tree.u_node_word.offered_r) +
+          (u_scrub_tree.u_leaf_word.writeback && u_scrub_tree.u_leaf_word.offered_r);
+    end
+    if (u_scrub_bkt.rst_n) begin
+      scrub_writes[1] += u_scrub_bkt.u_slot_word.host_lands +
+          u_scrub_bkt.g_vis_word[0].u_vis_word.host_lands +
+          u_scrub_bkt.g_vis_word[1].u_vis_word.host_lands;
+      scrub_writebacks[1] += u_scrub_bkt.u_slot_word.writeback +
+          u_scrub_bkt.g_vis_word[0].u_vis_word.writeback +
+          u_scrub_bkt.g_vis_word[1].u_vis_word.writeback;
+      scrub_lookups[1] += (u_scrub_bkt.slot_check_r && u_scrub_bkt.slot_known_r) +
+          (u_scrub_bkt.vis_check_r && u_scrub_bkt.vis_known_r);
+      scrub_returns[1] += u_scrub_bkt.ret_valid && (u_scrub_bkt.slot_read ||
+          u_scrub_bkt.vis_read != '0);
+      scrub_races[1] += (u_scrub_bkt.u_slot_word.writeback && u_scrub_bkt.u_slot_word.offered_r) +
+          (u_scrub_bkt.g_vis_word[0].u_vis_word.writeback &&
+           u_scrub_bkt.g_vis_word[0].u_vis_word.offered_r) +
+          (u_scrub_bkt.g_vis_word[1].u_vis_word.writeback &&
+           u_scrub_bkt.g_vis_word[1].u_vis_word.offered_r);
+    end
   end
 
   initial begin
@@ -380,6 +541,11 @@ module cla_fv_tb;
     ff_rst_n      = '0;
     cp_rst_n      = 1'b0;
     hl_rst_n      = 1'b0;
+    st_rst_n      = 1'b0;
+    sb_rst_n      = 1'b0;
+    st_watch_node = '0;
+    st_watch_leaf = '0;
+    sb_watch      = '0;
     foreach (order_pool[i]) order_pool[i] = PRIO_W'($urandom);
     drive_order();
     repeat (cycles) begin
@@ -397,6 +563,8 @@ module cla_fv_tb;
       drive_cpl();
       drive_halt();
       drive_order();
+      drive_scrub_tree();
+      drive_scrub_bkt();
     end
 
     $display("writes %0d (per-generation %0d), scrubs %0d, commits %0d, credits out %0d",
@@ -409,6 +577,17 @@ module cla_fv_tb;
              halt_allocs, halt_restarts, halt_error_cycles);
     $display("records compared %0d, equal priority %0d, equal records %0d", order_compares,
              order_rule_decided, order_equal);
+    for (int u = 0; u < 2; u++) begin
+      $display(
+          "scrub %s: host writes %0d, write-backs %0d (%0d racing a host write), lookups %0d, readbacks %0d",
+          u == 0 ? "tree" : "bucket", scrub_writes[u], scrub_writebacks[u], scrub_races[u],
+          scrub_lookups[u], scrub_returns[u]);
+      if (scrub_writes[u] == 0 || scrub_writebacks[u] == 0 || scrub_lookups[u] == 0 ||
+          scrub_returns[u] == 0)
+        $error(
+            "the scrub harness of the %s did not reach every property", u == 0 ? "tree" : "bucket"
+        );
+    end
     if (writes_pergen == 0 || scrubs_sent == 0 || commits == 0 || credits_out == 0 ||
         watched_pops[0] == 0 || watched_pops[1] == 0 || cpl_retired == 0 || cpl_restarts == 0 ||
         cpl_watched == 0 || halt_allocs == 0 || halt_restarts == 0 || order_rule_decided == 0 ||

@@ -28,6 +28,12 @@ PROPERTY_SETS = [
     ("cpl_reach", "cpl.sby", "reach"),
     ("cpl_halt", "cpl.sby", "halt"),
     ("ovf_order", "ovf_order.sby", None),
+    ("scrub_tree_level", "scrub_tree.sby", "level"),
+    ("scrub_tree_leaf", "scrub_tree.sby", "leaf"),
+    ("scrub_bkt_stage0", "scrub_bkt.sby", "stage0"),
+    ("scrub_bkt_stage1", "scrub_bkt.sby", "stage1"),
+    ("scrub_tree_race", "scrub_tree.sby", "race"),
+    ("scrub_bkt_race", "scrub_bkt.sby", "race"),
 ]
 
 SIM_CYCLES = 200000
@@ -119,7 +125,8 @@ def simulate(out, driver, timeout):
         "file_lists": ["formal/fv_tb.f"],
         "params": [],
         "seed": 1,
-        "plusargs": [f"+CYCLES={SIM_CYCLES}"],
+        # Upsets land on the first words, where the scrub harnesses watch
+        "plusargs": [f"+CYCLES={SIM_CYCLES}", "+UPSET_WORDS=4"],
         "log": str(log),
         "result": str(result),
     }]
@@ -141,7 +148,7 @@ def simulate(out, driver, timeout):
         return False, f"{reason} (log {log})"
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
               .splitlines() if line.startswith(("writes ", "watched ", "completions ", "halt: ",
-                                                          "records "))]
+                                                          "records ", "scrub "))]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
