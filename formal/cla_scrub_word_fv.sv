@@ -169,7 +169,7 @@ module cla_scrub_word_fv
       (access_seen_r && !i_ret_cancelled));
 
   c_race :
-  cover property (@(posedge i_clk) i_rst_n && writeback && offered_r);
+  cover property (@(posedge i_clk) i_rst_n && writeback && offered_r && known_r);
 `else
   a_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) known_r |-> (i_upset_held ? near(

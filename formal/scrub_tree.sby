@@ -15,9 +15,12 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DCLA_LEAVES_PER_TREE=4 -DCLA_NODES_PER_TREE=168 -DCLA_RULE_SLOTS=8 --unroll-limit=1000000 --top cla_scrub_tree_fv -f scrub_tree.f
+# The child counts feed only the walk, which is cut below, and their loops
+# took most of the time to read the design
+read_slang -DFORMAL -DSYNTHESIS -DCLA_LEAVES_PER_TREE=4 -DCLA_NODES_PER_TREE=168 -DCLA_RULE_SLOTS=8 --unroll-limit=1000000 --blackboxed-module cla_tree_count --top cla_scrub_tree_fv -f scrub_tree.f
 hierarchy -top cla_scrub_tree_fv
 proc
+cutpoint -blackbox
 # Free upsets, lookups of any index at every level, and a memory clear that
 # may end in any cycle
 cutpoint w:*upset_request w:*upset_addr w:*upset_bit
