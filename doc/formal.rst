@@ -10,7 +10,9 @@ the overflow bank's record compare, whose timing form must equal the plain
 one. Each proof runs the real RTL of ``cla_gen``, ``cla_fifo``,
 ``cla_upd_cpl``, ``cla_upd_exec`` or ``cla_ovf`` inside a harness of ours in
 ``formal/``, and two further sets run the whole of ``cla_top`` to a small
-bound (see `Proofs on the whole block`_). The harness drives the design from free inputs through a
+bound (see `Proofs on the whole block`_). Six sets check that a scrub never
+undoes a host write in the tree and bucket units (see `Scrub and host
+write`_). The harness drives the design from free inputs through a
 small legal environment, so a proof holds for every input sequence that
 environment allows, resets at any time included. ``make formal`` runs every
 property set and prints one ``PASS`` or ``FAIL`` line per set. A proof that
@@ -38,64 +40,84 @@ engine's own size) and a completion ring of 2 to 7 slots, and ``cpl_halt``
 takes ``cla_upd_exec`` and ``cla_upd_cpl`` together with 4 kept completions
 and a ring of 5 slots.
 
-=================  ======================================  ==================  ==============
-Set                Properties                              Engine              Result
-=================  ======================================  ==================  ==============
-``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 386 s
-                   lookup of the other generation is in
-                   flight. No write of generation ``g``
-                   storage is dispatched while a lookup
-                   of ``g`` is in flight. Dispatched
-                   scrubs carry no write. ``LIVE[g]``
-                   equals the lookups of ``g`` in flight.
-                   Also every ``FORMAL`` property of
-                   ``cla_gen`` itself.
-``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 43 s
-                   plus keys in the search plus FIFO       depth 4 (yices)
-                   words always equal the FIFO depth.
-``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 6 s
-                   order, each once. The count matches
-                   the handshakes, the output is valid
-                   whenever a word is held, and the input
-                   is ready whenever there is room.
-``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 6 s
-                   power of two
-``fifo_depth8``    As above                                ``abc pdr``         Proved, 17 s
-``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 36 s
-                   slots in reservation order, each with   cycles (``abc
-                   its own descriptor index, and after a   bmc3``)
-                   restart again from the oldest kept
-                   one. Write responses acknowledge them
-                   in order. ``CPL_PROD`` moves past a
-                   descriptor only after an OKAY
-                   response to its completion, once.
-                   No more than ``ENTRIES`` are held,
-                   bursts never overlap, a due
-                   completion starts within two idle
-                   cycles, and no reservation is made
-                   in the cycle of a restart (against a
-                   model of the executor's halt, which
-                   ``cpl_halt`` proves on
-                   ``cla_upd_exec``).
-``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 32 s
-                                                           cycles (``abc
-                                                           bmc3``)
-``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 8 s
-                   error and a restart retires within 14
-                   cycles, so the bounded sets reach that
-                   case
-``cpl_halt``       While ``cla_upd_cpl`` holds a write     k-induction         Proved, 98 s
-                   error, ``cla_upd_exec`` is halted and   (yices), base
-                   reserves no completion, so none is      case 16 cycles
-                   reserved in the cycle of a restart
-``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 18 s
-                   (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
-                   ``cla_ovf``) equals the plain compare
-                   of ``{!hit, prio, rule_id}`` for every
-                   pair of records, the first record
-                   winning a tie. The simulation runs
-                   the same compare on random records.
-=================  ======================================  ==================  ==============
+======================  ======================================  ==================  ==============
+Set                     Properties                              Engine              Result
+======================  ======================================  ==================  ==============
+``interlock``           No table write is dispatched while a    ``abc pdr``         Proved, 386 s
+                        lookup of the other generation is in
+                        flight. No write of generation ``g``
+                        storage is dispatched while a lookup
+                        of ``g`` is in flight. Dispatched
+                        scrubs carry no write. ``LIVE[g]``
+                        equals the lookups of ``g`` in flight.
+                        Also every ``FORMAL`` property of
+                        ``cla_gen`` itself.
+``credit``              No result finds the FIFO full. Credits  k-induction,        Proved, 43 s
+                        plus keys in the search plus FIFO       depth 4 (yices)
+                        words always equal the FIFO depth.
+``fifo_depth4``         Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 6 s
+                        order, each once. The count matches
+                        the handshakes, the output is valid
+                        whenever a word is held, and the input
+                        is ready whenever there is room.
+``fifo_depth5``         As above, at a depth that is not a      ``abc pdr``         Proved, 6 s
+                        power of two
+``fifo_depth8``         As above                                ``abc pdr``         Proved, 17 s
+``cpl_entries2``        Completions are written to the ring     bounded, 14         Passed, 36 s
+                        slots in reservation order, each with   cycles (``abc
+                        its own descriptor index, and after a   bmc3``)
+                        restart again from the oldest kept
+                        one. Write responses acknowledge them
+                        in order. ``CPL_PROD`` moves past a
+                        descriptor only after an OKAY
+                        response to its completion, once.
+                        No more than ``ENTRIES`` are held,
+                        bursts never overlap, a due
+                        completion starts within two idle
+                        cycles, and no reservation is made
+                        in the cycle of a restart (against a
+                        model of the executor's halt, which
+                        ``cpl_halt`` proves on
+                        ``cla_upd_exec``).
+``cpl_entries4``        As above, with 4 kept completions       bounded, 13         Passed, 32 s
+                                                                cycles (``abc
+                                                                bmc3``)
+``cpl_reach``           A completion rewritten after a write    cover (yices)       Reached, 8 s
+                        error and a restart retires within 14
+                        cycles, so the bounded sets reach that
+                        case
+``cpl_halt``            While ``cla_upd_cpl`` holds a write     k-induction         Proved, 98 s
+                        error, ``cla_upd_exec`` is halted and   (yices), base
+                        reserves no completion, so none is      case 16 cycles
+                        reserved in the cycle of a restart
+``ovf_order``           The overflow bank's record compare      k-induction,        Proved, 18 s
+                        (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
+                        ``cla_ovf``) equals the plain compare
+                        of ``{!hit, prio, rule_id}`` for every
+                        pair of records, the first record
+                        winning a tie. The simulation runs
+                        the same compare on random records.
+``scrub_tree_level``    Level 0 of a tree keeps its content     bounded, 10 cycles  Passed, 99 s
+                        and child-base words as the host wrote  (``abc bmc3``)
+                        them, with one upset at most, and a
+                        scrub writes back only their data,
+                        never after a host write of the word.
+                        Reads and lookups take words within
+                        one bit of them. See `Scrub and host
+                        write`_.
+``scrub_tree_leaf``     As above, for a leaf word               bounded, 20 cycles  Passed, 44 s
+                                                                (``abc bmc3``)
+``scrub_bkt_stage0``    As above, for a slot of bucket stage 0  bounded, 10 cycles  Passed, 36 s
+                        and both visibility words of its        (``abc bmc3``)
+                        bucket
+``scrub_bkt_stage1``    As above, for a slot of stage 1         bounded, 10 cycles  Passed, 42 s
+                                                                (``abc bmc3``)
+``scrub_tree_race``     A write-back of each watched tree word  cover (yices)       Reached, 28 s
+                        while a host write of the same word
+                        waits, at cycle 9
+``scrub_bkt_race``      As above, for the bucket unit, at       cover (yices)       Reached, 12 s
+                        cycle 8
+======================  ======================================  ==================  ==============
 
 The times are those of one ``make formal`` run with ``JOBS=2`` on six
 cores of an eight-core machine under a load average of 21 to 23, which took
@@ -108,20 +130,26 @@ no longer closes: the induction step fails on ``cla_gen``'s own
 ``f_emit_one`` from a state that reset cannot reach, so ``abc pdr`` gives the
 proof. The k-induction engine still runs beside it, and since a failed
 induction step gives no answer either way, the set passes on the PDR
-proof. The same FIFO properties were also
+proof. The times of the six ``scrub`` sets come from a later run of the
+whole of ``make formal`` with ``JOBS=2``, under a load average of 10 to 20,
+which took 284 seconds. The same FIFO properties were also
 proved by hand at depth 16 in about three minutes, which is too long for
 every run, and at depth 64 the proof had no answer after about five minutes,
 so it was stopped.
 
-The simulation of the SVA forms passed with 11,143 writes (7,473 of them to
-per-generation storage), 37,984 scrubs, 4,944 commits, 43,399 cycles with
-no credit left, 2,832 and 1,403 watched words leaving the FIFOs of depth 5
-and 128, and 18,470 completions retired across 673 restarts, with 953
+The simulation of the SVA forms passed with 11,684 writes (7,752 of them to
+per-generation storage), 38,076 scrubs, 5,198 commits, 40,310 cycles with
+no credit left, 3,009 and 1,673 watched words leaving the FIFOs of depth 5
+and 128, and 18,579 completions retired across 674 restarts, with 966
 completions of a watched descriptor written. In the halt harness the
-executor reserved 13,454 completions and the unit took 470 restarts after a
-write error, and 144,518 pairs of hit records were compared, 48,160 of them
-with equal priorities and different rule ids and 20,400 equal in both. The
-run fails when any of these counts is zero.
+executor reserved 13,744 completions and the unit took 460 restarts after a
+write error, and 144,578 pairs of hit records were compared, 48,055 of them
+with equal priorities and different rule ids and 20,636 equal in both. In
+the scrub harnesses the tree took 1,221 host writes of its watched words,
+416 write-backs (8 of them while a host write of the word was offered),
+17,067 lookups and 704 readbacks of them, and the bucket unit 1,996, 304
+(12), 17,762 and 651. The run fails when any of these counts is zero, the
+racing write-backs apart.
 
 What each proof covers
 ----------------------
@@ -222,6 +250,103 @@ and the credits keep the FIFO from dropping a result. The search pipelines
 themselves (``cla_tree``, ``cla_bkt``, ``cla_res``) are in the top-level
 proofs below only to a small bound. That their latency is fixed and equal for
 every key is checked by the testbench's scoreboard and the latency test.
+
+Scrub and host write
+--------------------
+
+A scrub reads a table word in one free cycle and, when it corrected a bit,
+writes the word back in a later free cycle while its access register stays
+busy. If a host write of the same word could land between the two, the
+write-back would bring the old word back. The top-level test of this race
+(see the page "Test plan", section "Scrub and host write race") has not
+failed again since one run whose form and log are lost, so here we prove, on
+the real RTL of each table unit, the property that such a failure would
+break. This section covers the tree (``cla_tree``
+with its levels and its leaf) and the bucket unit (``cla_bkt`` with its slot
+stages and visibility words). The levels and the leaf share the tree's one
+access register, but each reaches its SRAMs through its own module, so we
+watch a word of each.
+
+Every harness watches one word per SRAM at an index chosen at reset, and
+keeps a shadow of it: the word written by the last host write, or the zero
+word of the memory clear. We prove that:
+
+* the stored word equals the shadow, or differs from it in the one bit of an
+  upset since the last write, so SECDED corrects every read of it to the
+  host's data;
+* every read of the word returns a word within one bit of the shadow of its
+  read cycle, and the register that the unit corrects it from (for a lookup
+  two cycles later, for a readback or a scrub in the cycle the access
+  register takes its read data) holds that word;
+* every write of the word after the memory clear belongs to the op in the
+  access register: a host write of that word, with the host's data, or the
+  write-back of a scrub of that word after its read;
+* a write-back carries the shadow's data, and no host write of the word
+  landed between the scrub's read and its write-back;
+* a readback of the word returns after reading it, and is not cancelled.
+
+Written words are compared on their data bits. A unit loads the check field
+and the data of a word from one encoder into one register, and comparing two
+encoder outputs made every bounded step of the proof twice as long as the
+last. For the same reason the proof takes the SECDED decoder as given: the
+corrected data of each correction register that holds a read of a watched
+word is cut free in the proof script and assumed to be that word's data. The
+simulation of the SVA forms checks the same rule on the real decoders
+(``a_node_fixed``, ``a_base_fixed``, ``a_leaf_fixed``, ``a_slot_fixed`` and
+``a_vis_fixed``).
+
+The harness drives the unit's own ports. Ops arrive only while the unit is
+ready, one at a time, with the legal fields that the unit asserts on its
+inputs: a table of the unit, a stage and index inside it, exactly one of
+read, write and scrub, and no injected error. A cancel may come in any
+cycle. Reset may come in any cycle, and the memory clear may end in any
+cycle (its counter is cut free). Lookups are free: in the tree the walk into
+every level and into the leaf is cut free, so a lookup reads any index of
+its level's SRAM in any cycle after the clear, and the bucket unit takes any
+tree output after the clear. The words of the SRAMs that a set does not
+watch are free.
+
+The RAMs are ``formal/cla_ram_sp_upset.sv``, a stand-in with the wrapper's
+name and ports that keeps its words in flops, so it is built at small depths.
+It has the timing of the macros: read data comes on the next cycle and holds
+until the next read, even when the word just read is written. The flop form
+of the wrapper shows such a write on its output, and that is the one timing
+difference. In any cycle a free upset may flip one bit of one word, and a
+word takes no second upset before its next write. The proof builds shrink
+the tables with the build defines to 4 leaves per tree and 4 buckets, and
+level 0 holds 4 words in every build. The simulation keeps the package's
+sizes and aims the upsets at the first four words of every RAM
+(``+UPSET_WORDS=4``), where its ops go.
+
+=====================  ==================================================
+Set                    Watched words
+=====================  ==================================================
+``scrub_tree_level``   The content word and both child-base words of one
+                       index of level 0
+``scrub_tree_leaf``    One leaf word
+``scrub_bkt_stage0``   One slot of stage 0 and both visibility words of
+                       its bucket
+``scrub_bkt_stage1``   As above, with the slot of stage 1
+``scrub_tree_race``    All four tree words of the first two sets
+``scrub_bkt_race``     The words of ``scrub_bkt_stage1``
+=====================  ==================================================
+
+The sets are bounded, because no unbounded engine finished in time. ``abc
+pdr`` had proved 2 of the 23 assertions of an earlier form of the level set
+when it was stopped after 600 s, 23 of the 28 of the stage 1 set after
+400 s, and 5 of the 10 of the leaf set after 400 s. Each bounded
+cycle costs more than the one before, so the level set and the bucket sets
+stop at 10 cycles, which fit about two minutes on one core. The
+leaf set, whose levels are all cut, reaches 20 cycles in that time. The
+cover sets show that these depths reach a write-back that races a host
+write: a host write of the same word is offered between the scrub's read and
+its write-back, where ``cla_gen`` would hold it in its queue and cancel the
+scrub if it had not read yet. The race is reached at cycle 9 in the tree and
+at cycle 8 in the bucket unit, counting from the reset.
+
+Not covered here: the tree's root registers, which are flops and not an
+SRAM, the levels other than level 0 (the same module with its own depth and
+target decode), and any depth past the bound.
 
 Proofs on the whole block
 -------------------------
@@ -412,9 +537,20 @@ properties can fail:
        equal term of its prefix step
      - ``f_first_wins`` and ``f_best`` fail in
        ``ovf_order``
+   * - ``cla_bkt`` encodes the host op's data
+       field for a scrub write-back instead
+       of the corrected word
+     - ``f_scrub_word`` of the watched slot
+       fails in ``scrub_bkt_stage1`` at step 8
+   * - ``cla_tree`` is ready for a new op in
+       the encode state, so a host op can
+       enter between a scrub's read and its
+       write-back
+     - ``f_host_word`` of a child-base word
+       fails in ``scrub_tree_level`` at step 5
 
-The first, fourth, fifth, seventh and eighth faults also make the
-simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+The first, fourth, fifth, seventh, eighth and the last two faults also
+make the simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
 the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:
