@@ -199,6 +199,34 @@ module cla_fv_tb;
       .i_second_action (or_second_action)
   );
 
+  // Counter copies with scrubs, host reads and upsets
+  logic                    sc_rst_n;
+  logic [ACTION_IDX_W-1:0] sc_watch;
+  logic                    sc_lk_valid;
+  logic [ACTION_IDX_W-1:0] sc_lk_index;
+  logic [   PKT_LEN_W-1:0] sc_lk_bytes;
+  logic                    sc_acc_valid;
+  logic [             1:0] sc_acc_kind;
+  logic                    sc_acc_copy;
+  logic                    sc_acc_clear;
+  logic [ACTION_IDX_W-1:0] sc_acc_index;
+  logic                    sc_cancel;
+
+  cla_scrub_ctr_fv u_scrub_ctr (
+      .i_clk      (clk),
+      .i_rst_n    (sc_rst_n),
+      .i_watch    (sc_watch),
+      .i_lk_valid (sc_lk_valid),
+      .i_lk_index (sc_lk_index),
+      .i_lk_bytes (sc_lk_bytes),
+      .i_acc_valid(sc_acc_valid),
+      .i_acc_kind (sc_acc_kind),
+      .i_acc_copy (sc_acc_copy),
+      .i_acc_clear(sc_acc_clear),
+      .i_acc_index(sc_acc_index),
+      .i_cancel   (sc_cancel)
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -327,6 +355,31 @@ module cla_fv_tb;
     or_second_action = ACTION_IDX_W'($urandom);
   endtask
 
+  // Lookups and ops on a few counters, the watched one often. A reset lasts
+  // a few cycles, so that the unit's pipeline registers, which have no reset,
+  // hold known values by the end of its short memory clear.
+  int unsigned sc_reset_left;
+
+  function automatic logic [ACTION_IDX_W-1:0] sc_index();
+    return chance(40) ? u_scrub_ctr.watch_r : ACTION_IDX_W'($urandom % ACTIONS);
+  endfunction
+
+  task automatic drive_scrub_ctr();
+    if (sc_reset_left == 0 && ($urandom % 8000) == 0) sc_reset_left = 1 + $urandom % 8;
+    sc_rst_n = sc_reset_left == 0;
+    if (sc_reset_left != 0) sc_reset_left--;
+    sc_watch     = ACTION_IDX_W'($urandom % ACTIONS);
+    sc_lk_valid  = chance(offer_percent) && chance(90);
+    sc_lk_index  = chance(50) ? sc_index() : ACTION_IDX_W'($urandom % ACTIONS);
+    sc_lk_bytes  = PKT_LEN_W'($urandom);
+    sc_acc_valid = chance(30);
+    sc_acc_kind  = chance(50) ? 2'd0 : 2'($urandom);
+    sc_acc_copy  = chance(50);
+    sc_acc_clear = chance(50);
+    sc_acc_index = sc_index();
+    sc_cancel    = chance(15);
+  endtask
+
   // Events that show the properties were exercised
   int unsigned writes_sent;
   int unsigned writes_pergen;
@@ -343,6 +396,13 @@ module cla_fv_tb;
   int unsigned order_compares;
   int unsigned order_rule_decided;
   int unsigned order_equal;
+  int unsigned ctr_watched_hits;
+  int unsigned ctr_watched_reads;
+  int unsigned ctr_scrubs_fixed;
+  int unsigned ctr_hit_in_scrub;
+  int unsigned ctr_host_in_scrub;
+  int unsigned ctr_clear_meets_hit;
+  int unsigned ctr_hit_meets_clear;
 
   always @(posedge clk) begin
     if (u_interlock.rst_n && u_interlock.write_sent) writes_sent++;
@@ -367,6 +427,17 @@ module cla_fv_tb;
         order_rule_decided++;
       if (or_first_prio == or_second_prio && or_first_rule_id == or_second_rule_id) order_equal++;
     end
+    if (u_scrub_ctr.rst_n) begin
+      if (u_scrub_ctr.watched_hit) ctr_watched_hits++;
+      if (u_scrub_ctr.ret_valid && !u_scrub_ctr.ret.cancelled && !u_scrub_ctr.op_scrub_r &&
+          u_scrub_ctr.op_index_r == u_scrub_ctr.watch_r)
+        ctr_watched_reads++;
+      if (u_scrub_ctr.scrub_fixed) ctr_scrubs_fixed++;
+      if (u_scrub_ctr.scrub_fixed && u_scrub_ctr.scrub_hit_r) ctr_hit_in_scrub++;
+      if (u_scrub_ctr.scrub_fixed && u_scrub_ctr.scrub_host_r) ctr_host_in_scrub++;
+      if (u_scrub_ctr.clear_meets_hit) ctr_clear_meets_hit++;
+      if (u_scrub_ctr.hit_meets_clear) ctr_hit_meets_clear++;
+    end
   end
 
   initial begin
@@ -380,6 +451,8 @@ module cla_fv_tb;
     ff_rst_n      = '0;
     cp_rst_n      = 1'b0;
     hl_rst_n      = 1'b0;
+    sc_rst_n      = 1'b0;
+    sc_reset_left = 8;
     foreach (order_pool[i]) order_pool[i] = PRIO_W'($urandom);
     drive_order();
     repeat (cycles) begin
@@ -397,6 +470,7 @@ module cla_fv_tb;
       drive_cpl();
       drive_halt();
       drive_order();
+      drive_scrub_ctr();
     end
 
     $display("writes %0d (per-generation %0d), scrubs %0d, commits %0d, credits out %0d",
@@ -409,10 +483,15 @@ module cla_fv_tb;
              halt_allocs, halt_restarts, halt_error_cycles);
     $display("records compared %0d, equal priority %0d, equal records %0d", order_compares,
              order_rule_decided, order_equal);
+    $display("counters: watched hits %0d, watched host reads %0d, scrubs corrected %0d",
+             ctr_watched_hits, ctr_watched_reads, ctr_scrubs_fixed);
+    $display("counters: a hit %0d and a host op %0d in a scrub's window, clear and hit %0d and %0d",
+             ctr_hit_in_scrub, ctr_host_in_scrub, ctr_clear_meets_hit, ctr_hit_meets_clear);
     if (writes_pergen == 0 || scrubs_sent == 0 || commits == 0 || credits_out == 0 ||
         watched_pops[0] == 0 || watched_pops[1] == 0 || cpl_retired == 0 || cpl_restarts == 0 ||
         cpl_watched == 0 || halt_allocs == 0 || halt_restarts == 0 || order_rule_decided == 0 ||
-        order_equal == 0) begin
+        order_equal == 0 || ctr_watched_reads == 0 || ctr_hit_in_scrub == 0 ||
+        ctr_host_in_scrub == 0 || ctr_clear_meets_hit == 0 || ctr_hit_meets_clear == 0) begin
       $error("the run did not reach every property");
     end
     $finish;

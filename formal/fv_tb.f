@@ -1,3 +1,4 @@
++define+CLA_ACTIONS=8
 rtl/pkg/cla_match_pkg.sv
 rtl/pkg/cla_layout_min.sv
 rtl/pkg/cla_ecc_pkg.sv
@@ -15,10 +16,13 @@ rtl/cla_ovf_entry.sv
 rtl/cla_ovf.sv
 rtl/cla_upd_exec.sv
 rtl/cla_upd_cpl.sv
+rtl/cla_ctr.sv
+formal/cla_ram_sp_upset.sv
 formal/cla_interlock_fv.sv
 formal/cla_credit_fv.sv
 formal/cla_fifo_fv.sv
 formal/cla_cpl_fv.sv
 formal/cla_cpl_halt_fv.sv
 formal/cla_ovf_order_fv.sv
+formal/cla_scrub_ctr_fv.sv
 formal/cla_fv_tb.sv

@@ -21,6 +21,7 @@ PROPERTY_SETS = [
     ("cpl_entries2", "cpl.sby", "entries2"),
     ("cpl_entries4", "cpl.sby", "entries4"),
     ("interlock", "interlock.sby", None),
+    ("scrub_ctr", "scrub_ctr.sby", "bounded"),
     ("credit", "credit.sby", None),
     ("fifo_depth8", "fifo.sby", "depth8"),
     ("fifo_depth5", "fifo.sby", "depth5"),
@@ -28,6 +29,7 @@ PROPERTY_SETS = [
     ("cpl_reach", "cpl.sby", "reach"),
     ("cpl_halt", "cpl.sby", "halt"),
     ("ovf_order", "ovf_order.sby", None),
+    ("scrub_ctr_cov", "scrub_ctr.sby", "reach"),
 ]
 
 SIM_CYCLES = 200000
@@ -141,7 +143,7 @@ def simulate(out, driver, timeout):
         return False, f"{reason} (log {log})"
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
               .splitlines() if line.startswith(("writes ", "watched ", "completions ", "halt: ",
-                                                          "records "))]
+                                                          "records ", "counters: "))]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
