@@ -361,7 +361,7 @@ module cla_fv_tb;
   int unsigned sc_reset_left;
 
   function automatic logic [ACTION_IDX_W-1:0] sc_index();
-    return chance(40) ? u_scrub_ctr.watch_r : ACTION_IDX_W'($urandom % ACTIONS);
+    return chance(60) ? u_scrub_ctr.watch_r : ACTION_IDX_W'($urandom % ACTIONS);
   endfunction
 
   task automatic drive_scrub_ctr();
@@ -372,8 +372,8 @@ module cla_fv_tb;
     sc_lk_valid  = chance(offer_percent) && chance(90);
     sc_lk_index  = chance(50) ? sc_index() : ACTION_IDX_W'($urandom % ACTIONS);
     sc_lk_bytes  = PKT_LEN_W'($urandom);
-    sc_acc_valid = chance(30);
-    sc_acc_kind  = chance(50) ? 2'd0 : 2'($urandom);
+    sc_acc_valid = chance(60);
+    sc_acc_kind  = chance(70) ? 2'd0 : 2'($urandom);
     sc_acc_copy  = chance(50);
     sc_acc_clear = chance(50);
     sc_acc_index = sc_index();
