@@ -10,7 +10,9 @@ the overflow bank's record compare, whose timing form must equal the plain
 one. Each proof runs the real RTL of ``cla_gen``, ``cla_fifo``,
 ``cla_upd_cpl``, ``cla_upd_exec`` or ``cla_ovf`` inside a harness of ours in
 ``formal/``, and two further sets run the whole of ``cla_top`` to a small
-bound (see `Proofs on the whole block`_). The harness drives the design from free inputs through a
+bound (see `Proofs on the whole block`_). The ``scrub_`` sets check that a
+scrub and a host operation on the same table word never undo each other (see
+`Scrub and host write`_). The harness drives the design from free inputs through a
 small legal environment, so a proof holds for every input sequence that
 environment allows, resets at any time included. ``make formal`` runs every
 property set and prints one ``PASS`` or ``FAIL`` line per set. A proof that
@@ -95,11 +97,27 @@ Set                Properties                              Engine              R
                    pair of records, the first record
                    winning a tie. The simulation runs
                    the same compare on random records.
+``scrub_ctr``      A copy of a watched counter holds the   bounded, 16         Passed, 190 s
+                   hits counted in it since its last       cycles (``abc
+                   clearing read, with any upset           bmc3``)
+                   corrected. A hit's count and a
+                   ``CTR_RD`` or ``TBL_RD`` return equal
+                   the copy's count at their reads, and
+                   no lookup or return reports an
+                   uncorrectable word.
+``scrub_ctr_cov``  Within the bound of ``scrub_ctr``, a    cover (yices)       Reached, 7 s
+                   scrub corrects and writes back the
+                   watched counter while a hit on it or a
+                   host read of it waits, and a clearing
+                   read meets a hit at forwarding
+                   distance, either way round
 =================  ======================================  ==================  ==============
 
 The times are those of one ``make formal`` run with ``JOBS=2`` on six
 cores of an eight-core machine under a load average of 21 to 23, which took
-419 seconds in all, the ``interlock`` set being the longest. The times
+419 seconds in all, the ``interlock`` set being the longest. The
+``scrub_ctr`` times come from a later run, given under `Scrub and host
+write`_. The times
 vary with the load by a factor of two or more: an earlier run under a load
 average of 15 to 20 took 245 seconds, and one with ``JOBS=4`` under a load
 of 20 to 30 took over 100 seconds for each bounded ``cpl`` set. Since the
@@ -222,6 +240,107 @@ and the credits keep the FIFO from dropping a result. The search pipelines
 themselves (``cla_tree``, ``cla_bkt``, ``cla_res``) are in the top-level
 proofs below only to a small bound. That their latency is fixed and equal for
 every key is checked by the testbench's scoreboard and the latency test.
+
+Scrub and host write
+--------------------
+
+These sets run the real RTL of a table unit with a small RAM in place of
+the wrapper and prove that a scrub's write-back never replaces data that a
+host operation or a lookup put there after the scrub's read. The stand-in
+``cla_ram_sp_upset.sv`` stores a few words and has the read timing of the
+macros: read data comes at the edge after the read and holds until the next
+read, even when the word just read is written. The flop form of the wrapper
+differs only there, since its read data follows such a write. In any cycle
+the stand-in may flip one bit of one word, and a word takes no second upset
+before it is written again, so every stored word stays correctable.
+
+**Counter copies** (``scrub_ctr``). Each copy of a counter is a
+read-modify-write pipe, so the "host write" here is the clear of a
+``CTR_RD`` and every hit. The harness follows one counter, chosen at reset,
+and keeps our own count for each copy in slot order. A hit adds one packet
+and its length at its request. A clearing ``CTR_RD`` sets the copy to zero
+in the slot in which it reads that copy. The harness works out those slots
+itself, from the slot parity and the lookups, as the interface defines them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58
+
+   * - Property
+     - What it says
+   * - ``f_stored``
+     - Once no read of the watched counter in a copy waits for its
+       write-back (five edges), that copy's word is the code word of our
+       count, with the bit of any upset since the last write still flipped.
+       A write-back that dropped a hit or undid a clear would leave a
+       different word.
+   * - ``f_count``
+     - A hit on the watched counter reports its copy's count after the hit.
+       ``f_count_one_per_lookup``: every lookup gives exactly one count,
+       four edges after its request.
+   * - ``f_return_sum``
+     - A ``CTR_RD`` of the watched counter returns the sum of both copies'
+       counts at their reads, and a ``TBL_RD`` of one copy that copy's
+       count.
+   * - ``f_no_error``
+     - No lookup or return reports an uncorrectable word.
+   * - ``f_return_busy``, ``f_ready``
+     - The unit takes an operation whenever it holds none after the memory
+       clear. It returns only a held operation, after reading every copy
+       it needs, and marks it cancelled exactly when a cancel met a scrub
+       that had not read.
+
+The environment sends lookups in any cycle after the memory clear, to
+either counter. Operations come only while ``o_acc_ready`` is high: a scrub
+or a ``TBL_RD`` of either copy, or a ``CTR_RD`` with or without clear. A
+cancel may come in any cycle while the unit holds a scrub, which is more
+than ``cla_gen`` does. Reset may come at any time. ``ECC_INJECT`` is left
+out, since an injected word could take a second flipped bit from the
+stand-in.
+
+The set is built with ``CLA_ACTIONS = 2``, so each copy holds two counter
+pairs and the memory clear takes two cycles. The watched counter and the
+other one cover both outcomes of the forwarding compare. Counter widths are
+the real ones (40-bit packets, 48-bit bytes, 102-bit stored words), because
+the RTL has no parameter for them. In the proof, packet lengths are 64 or
+65,535 bytes, and an upset flips one of four stored bits: data bit 3, data
+bit 70 (the second ECC segment), bit 90 (a Hamming bit of the first
+segment) and bit 101 (the parity bit of the second). The large length
+still makes the byte count carry between the parts of its add. We keep the
+data this close to constant because every read of a word with free data
+costs the solver a parity proof through the encoder and the split syndrome.
+In trial runs on the loaded machine, 14 cycles took 93 s with the four bits
+and these lengths, 13 cycles took 152 s with every bit allowed, and 12
+cycles took about 60 s with free lengths as well.
+
+The set is bounded at 16 cycles with ``abc bmc3``. ``abc pdr`` ran for five
+minutes on an earlier form of the harness and for ten minutes on this one
+without an answer (task ``prove`` of ``scrub_ctr.sby``, not in
+``make formal``). An unbounded proof would need helper invariants that tie
+every stage of the ``cla_ctr`` pipe and its write registers to our count.
+The cover set ``scrub_ctr_cov`` shows what the bound takes in. The memory
+clear ends at step 3, a scrub that corrected the watched word and wrote it
+back returns at step 12 with a hit on the same counter and copy, or a host
+read of it, waiting inside its read-to-write-back window, and a
+clearing read and a hit at forwarding distance meet at steps 6 and 7.
+
+The simulation of the SVA forms draws every packet length and every upset
+bit, with ``CLA_ACTIONS = 8`` for the whole of ``cla_fv_tb``. The unit's own
+``a_stage_copies`` needs a memory clear of at least five cycles, because
+its stage copy registers have no reset and still hold the copy of the reset
+cycles after a shorter clear. The only other harness that reads ``ACTIONS``
+(``cpl_halt``, through the range check of ``cla_upd_exec``) sees no
+difference, since its indices are 0 to 3 or out of range.
+
+In a ``make formal`` run with ``JOBS=2`` on the eight-core machine under a
+load average of about 20, which took 250 s in all, ``scrub_ctr`` took 190 s
+(87 s of processor time) and ``scrub_ctr_cov`` 7 s. In its simulation the
+counter harness saw 35,748 hits and 2,968 host reads of the watched counter
+and 54 scrubs that corrected it. In 9 of those scrubs a hit on the same
+counter and copy fell in the scrub's window, and in 22 a host read of it
+waited there. A clearing read met a hit at forwarding distance 781 times
+with the clear first and 677 times with the hit first. The run fails when
+the host reads or any of the last four counts is zero.
 
 Proofs on the whole block
 -------------------------
@@ -412,9 +531,26 @@ properties can fail:
        equal term of its prefix step
      - ``f_first_wins`` and ``f_best`` fail in
        ``ovf_order``
+   * - ``cla_ctr`` does not forward from the
+       operation four slots ahead in the copy
+       (``forward_far`` tied low)
+     - ``f_count`` fails in ``scrub_ctr`` at
+       step 12
+   * - ``cla_ctr`` does not forward into a scrub,
+       which then writes back the word it read
+     - ``f_count`` fails in ``scrub_ctr`` at
+       step 12
+   * - ``cla_ctr`` clears only copy A on a
+       clearing ``CTR_RD``
+     - ``f_count`` fails in ``scrub_ctr`` at
+       step 13, and with
+       ``f_count`` left out ``f_stored``
+       fails at step 13
 
 The first, fourth, fifth, seventh and eighth faults also make the
-simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+simulation of the SVA forms fail, and so do the three ``cla_ctr`` faults: the
+first and third on ``a_stored`` and ``a_count``, the second on the unit's own
+``a_base_current``. Both ``cla_upd_cpl`` faults need four kept completions, since with two
 the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:
