@@ -9,7 +9,8 @@
 // them free before its first opt pass, or the constant folds them away:
 //   cutpoint w:*upset_request w:*upset_addr w:*upset_bit
 // In simulation a random process drives them, at +UPSET_RATE upsets per
-// thousand cycles (10 by default).
+// thousand cycles (10 by default), on the first +UPSET_WORDS words (all by
+// default), so that a testbench can aim them at the words it watches.
 module cla_ram_sp #(
     parameter  int unsigned WIDTH        = 32,
     parameter  int unsigned DEPTH        = 256,
@@ -99,14 +100,16 @@ module cla_ram_sp #(
 
 `ifndef FORMAL
   int unsigned upset_rate;
+  int unsigned upset_words;
 
   initial begin
     if (!$value$plusargs("UPSET_RATE=%d", upset_rate)) upset_rate = 10;
+    if (!$value$plusargs("UPSET_WORDS=%d", upset_words) || upset_words > DEPTH) upset_words = DEPTH;
   end
 
   always_ff @(posedge i_clk) begin
     upset_request <= $urandom_range(999) < upset_rate;
-    upset_addr    <= ADDR_W'($urandom_range(DEPTH - 1));
+    upset_addr    <= ADDR_W'($urandom_range(upset_words - 1));
     upset_bit     <= BIT_W'($urandom_range(WIDTH - 1));
   end
 `endif
