@@ -355,9 +355,10 @@ module cla_fv_tb;
     or_second_action = ACTION_IDX_W'($urandom);
   endtask
 
-  // Lookups and ops on a few counters, the watched one often. A reset lasts
-  // a few cycles, so that the unit's pipeline registers, which have no reset,
-  // hold known values by the end of its short memory clear.
+  // Lookups and ops on a few counters, the watched one often. It is one of
+  // the first four, so that upsets kept on the first words still reach it.
+  // A reset lasts a few cycles, so that the unit's pipeline registers, which
+  // have no reset, hold known values by the end of its short memory clear.
   int unsigned sc_reset_left;
 
   function automatic logic [ACTION_IDX_W-1:0] sc_index();
@@ -368,7 +369,7 @@ module cla_fv_tb;
     if (sc_reset_left == 0 && ($urandom % 8000) == 0) sc_reset_left = 1 + $urandom % 8;
     sc_rst_n = sc_reset_left == 0;
     if (sc_reset_left != 0) sc_reset_left--;
-    sc_watch     = ACTION_IDX_W'($urandom % ACTIONS);
+    sc_watch     = ACTION_IDX_W'($urandom % 4);
     sc_lk_valid  = chance(offer_percent) && chance(90);
     sc_lk_index  = chance(50) ? sc_index() : ACTION_IDX_W'($urandom % ACTIONS);
     sc_lk_bytes  = PKT_LEN_W'($urandom);
