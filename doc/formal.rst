@@ -97,7 +97,7 @@ Set                Properties                              Engine              R
                    pair of records, the first record
                    winning a tie. The simulation runs
                    the same compare on random records.
-``scrub_ctr``      A copy of a watched counter holds the   bounded, 16         Passed, 190 s
+``scrub_ctr``      A copy of a watched counter holds the   bounded, 16         Passed, 224 s
                    hits counted in it since its last       cycles (``abc
                    clearing read, with any upset           bmc3``)
                    corrected. A hit's count and a
@@ -105,7 +105,7 @@ Set                Properties                              Engine              R
                    the copy's count at their reads, and
                    no lookup or return reports an
                    uncorrectable word.
-``scrub_ctr_cov``  Within the bound of ``scrub_ctr``, a    cover (yices)       Reached, 7 s
+``scrub_ctr_cov``  Within the bound of ``scrub_ctr``, a    cover (yices)       Reached, 10 s
                    scrub corrects and writes back the
                    watched counter while a hit on it or a
                    host read of it waits, and a clearing
@@ -309,9 +309,9 @@ segment) and bit 101 (the parity bit of the second). The large length
 still makes the byte count carry between the parts of its add. We keep the
 data this close to constant because every read of a word with free data
 costs the solver a parity proof through the encoder and the split syndrome.
-In trial runs on the loaded machine, 14 cycles took 93 s with the four bits
-and these lengths, 13 cycles took 152 s with every bit allowed, and 12
-cycles took about 60 s with free lengths as well.
+In trial runs on the loaded machine, allowing every bit about doubled the
+time for each cycle of the bound and free lengths about doubled it again,
+so in the same time the bound would stop at 12 or 13 cycles.
 
 The set is bounded at 16 cycles with ``abc bmc3``. ``abc pdr`` ran for five
 minutes on an earlier form of the harness and for ten minutes on this one
@@ -333,13 +333,13 @@ cycles after a shorter clear. The only other harness that reads ``ACTIONS``
 difference, since its indices are 0 to 3 or out of range.
 
 In a ``make formal`` run with ``JOBS=2`` on the eight-core machine under a
-load average of about 20, which took 250 s in all, ``scrub_ctr`` took 190 s
-(87 s of processor time) and ``scrub_ctr_cov`` 7 s. In its simulation the
-counter harness saw 35,748 hits and 2,968 host reads of the watched counter
-and 54 scrubs that corrected it. In 9 of those scrubs a hit on the same
-counter and copy fell in the scrub's window, and in 22 a host read of it
-waited there. A clearing read met a hit at forwarding distance 781 times
-with the clear first and 677 times with the hit first. The run fails when
+load average of 15 to 20, which took 264 s in all, ``scrub_ctr`` took 224 s
+(97 s of processor time) and ``scrub_ctr_cov`` 10 s. In its simulation the
+counter harness saw 35,813 hits and 2,964 host reads of the watched counter
+and 49 scrubs that corrected it. In 6 of those scrubs a hit on the same
+counter and copy fell in the scrub's window, and in 21 a host read of it
+waited there. A clearing read met a hit at forwarding distance 779 times
+with the clear first and 675 times with the hit first. The run fails when
 the host reads or any of the last four counts is zero.
 
 Proofs on the whole block
