@@ -13,6 +13,9 @@ one. Each proof runs the real RTL of ``cla_gen``, ``cla_fifo``,
 bound (see `Proofs on the whole block`_). Six sets check that a scrub never
 undoes a host write in the tree and bucket units (see `Scrub and host
 write`_). The harness drives the design from free inputs through a
+bound (see `Proofs on the whole block`_). The ``scrub_`` sets check that a
+scrub and a host operation on the same table word never undo each other (see
+`Scrub and host write`_). The harness drives the design from free inputs through a
 small legal environment, so a proof holds for every input sequence that
 environment allows, resets at any time included. ``make formal`` runs every
 property set and prints one ``PASS`` or ``FAIL`` line per set. A proof that
@@ -118,10 +121,84 @@ Set                     Properties                              Engine          
 ``scrub_bkt_race``      As above, for the bucket unit, at       cover (yices)       Reached, 12 s
                         cycle 8
 ======================  ======================================  ==================  ==============
+=================  ======================================  ==================  ==============
+Set                Properties                              Engine              Result
+=================  ======================================  ==================  ==============
+``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 386 s
+                   lookup of the other generation is in
+                   flight. No write of generation ``g``
+                   storage is dispatched while a lookup
+                   of ``g`` is in flight. Dispatched
+                   scrubs carry no write. ``LIVE[g]``
+                   equals the lookups of ``g`` in flight.
+                   Also every ``FORMAL`` property of
+                   ``cla_gen`` itself.
+``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 43 s
+                   plus keys in the search plus FIFO       depth 4 (yices)
+                   words always equal the FIFO depth.
+``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 6 s
+                   order, each once. The count matches
+                   the handshakes, the output is valid
+                   whenever a word is held, and the input
+                   is ready whenever there is room.
+``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 6 s
+                   power of two
+``fifo_depth8``    As above                                ``abc pdr``         Proved, 17 s
+``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 36 s
+                   slots in reservation order, each with   cycles (``abc
+                   its own descriptor index, and after a   bmc3``)
+                   restart again from the oldest kept
+                   one. Write responses acknowledge them
+                   in order. ``CPL_PROD`` moves past a
+                   descriptor only after an OKAY
+                   response to its completion, once.
+                   No more than ``ENTRIES`` are held,
+                   bursts never overlap, a due
+                   completion starts within two idle
+                   cycles, and no reservation is made
+                   in the cycle of a restart (against a
+                   model of the executor's halt, which
+                   ``cpl_halt`` proves on
+                   ``cla_upd_exec``).
+``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 32 s
+                                                           cycles (``abc
+                                                           bmc3``)
+``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 8 s
+                   error and a restart retires within 14
+                   cycles, so the bounded sets reach that
+                   case
+``cpl_halt``       While ``cla_upd_cpl`` holds a write     k-induction         Proved, 98 s
+                   error, ``cla_upd_exec`` is halted and   (yices), base
+                   reserves no completion, so none is      case 16 cycles
+                   reserved in the cycle of a restart
+``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 18 s
+                   (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
+                   ``cla_ovf``) equals the plain compare
+                   of ``{!hit, prio, rule_id}`` for every
+                   pair of records, the first record
+                   winning a tie. The simulation runs
+                   the same compare on random records.
+``scrub_ctr``      A copy of a watched counter holds the   bounded, 16         Passed, 224 s
+                   hits counted in it since its last       cycles (``abc
+                   clearing read, with any upset           bmc3``)
+                   corrected. A hit's count and a
+                   ``CTR_RD`` or ``TBL_RD`` return equal
+                   the copy's count at their reads, and
+                   no lookup or return reports an
+                   uncorrectable word.
+``scrub_ctr_cov``  Within the bound of ``scrub_ctr``, a    cover (yices)       Reached, 10 s
+                   scrub corrects and writes back the
+                   watched counter while a hit on it or a
+                   host read of it waits, and a clearing
+                   read meets a hit at forwarding
+                   distance, either way round
+=================  ======================================  ==================  ==============
 
 The times are those of one ``make formal`` run with ``JOBS=2`` on six
 cores of an eight-core machine under a load average of 21 to 23, which took
-419 seconds in all, the ``interlock`` set being the longest. The times
+419 seconds in all, the ``interlock`` set being the longest. The
+``scrub_ctr`` times come from a later run, given under `Scrub and host
+write`_. The times
 vary with the load by a factor of two or more: an earlier run under a load
 average of 15 to 20 took 245 seconds, and one with ``JOBS=4`` under a load
 of 20 to 30 took over 100 seconds for each bounded ``cpl`` set. Since the
@@ -262,8 +339,8 @@ write-back would bring the old word back. The top-level test of this race
 failed again since one run whose form and log are lost, so here we prove, on
 the real RTL of each table unit, the property that such a failure would
 break. This section covers the tree (``cla_tree``
-with its levels and its leaf) and the bucket unit (``cla_bkt`` with its slot
-stages and visibility words). The levels and the leaf share the tree's one
+with its levels and its leaf), the bucket unit (``cla_bkt`` with its slot
+stages and visibility words) and the counter copies (``cla_ctr``). The levels and the leaf share the tree's one
 access register, but each reaches its SRAMs through its own module, so we
 watch a word of each.
 
@@ -347,6 +424,94 @@ at cycle 8 in the bucket unit, counting from the reset.
 Not covered here: the tree's root registers, which are flops and not an
 SRAM, the levels other than level 0 (the same module with its own depth and
 target decode), and any depth past the bound.
+
+**Counter copies** (``scrub_ctr``). Each copy of a counter is a
+read-modify-write pipe, so the "host write" here is the clear of a
+``CTR_RD`` and every hit. The harness follows one counter, chosen at reset,
+and keeps our own count for each copy in slot order. A hit adds one packet
+and its length at its request. A clearing ``CTR_RD`` sets the copy to zero
+in the slot in which it reads that copy. The harness works out those slots
+itself, from the slot parity and the lookups, as the interface defines them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58
+
+   * - Property
+     - What it says
+   * - ``f_stored``
+     - Once no read of the watched counter in a copy waits for its
+       write-back (five edges), that copy's word is the code word of our
+       count, with the bit of any upset since the last write still flipped.
+       A write-back that dropped a hit or undid a clear would leave a
+       different word.
+   * - ``f_count``
+     - A hit on the watched counter reports its copy's count after the hit.
+       ``f_count_one_per_lookup``: every lookup gives exactly one count,
+       four edges after its request.
+   * - ``f_return_sum``
+     - A ``CTR_RD`` of the watched counter returns the sum of both copies'
+       counts at their reads, and a ``TBL_RD`` of one copy that copy's
+       count.
+   * - ``f_no_error``
+     - No lookup or return reports an uncorrectable word.
+   * - ``f_return_busy``, ``f_ready``
+     - The unit takes an operation whenever it holds none after the memory
+       clear. It returns only a held operation, after reading every copy
+       it needs, and marks it cancelled exactly when a cancel met a scrub
+       that had not read.
+
+The environment sends lookups in any cycle after the memory clear, to
+either counter. Operations come only while ``o_acc_ready`` is high: a scrub
+or a ``TBL_RD`` of either copy, or a ``CTR_RD`` with or without clear. A
+cancel may come in any cycle while the unit holds a scrub, which is more
+than ``cla_gen`` does. Reset may come at any time. ``ECC_INJECT`` is left
+out, since an injected word could take a second flipped bit from the
+stand-in.
+
+The set is built with ``CLA_ACTIONS = 2``, so each copy holds two counter
+pairs and the memory clear takes two cycles. The watched counter and the
+other one cover both outcomes of the forwarding compare. Counter widths are
+the real ones (40-bit packets, 48-bit bytes, 102-bit stored words), because
+the RTL has no parameter for them. In the proof, packet lengths are 64 or
+65,535 bytes, and an upset flips one of four stored bits: data bit 3, data
+bit 70 (the second ECC segment), bit 90 (a Hamming bit of the first
+segment) and bit 101 (the parity bit of the second). The large length
+still makes the byte count carry between the parts of its add. We keep the
+data this close to constant because every read of a word with free data
+costs the solver a parity proof through the encoder and the split syndrome.
+In trial runs on the loaded machine, allowing every bit about doubled the
+time for each cycle of the bound and free lengths about doubled it again,
+so in the same time the bound would stop at 12 or 13 cycles.
+
+The set is bounded at 16 cycles with ``abc bmc3``. ``abc pdr`` ran for five
+minutes on an earlier form of the harness and for ten minutes on this one
+without an answer (task ``prove`` of ``scrub_ctr.sby``, not in
+``make formal``). An unbounded proof would need helper invariants that tie
+every stage of the ``cla_ctr`` pipe and its write registers to our count.
+The cover set ``scrub_ctr_cov`` shows what the bound takes in. The memory
+clear ends at step 3, a scrub that corrected the watched word and wrote it
+back returns at step 12 with a hit on the same counter and copy, or a host
+read of it, waiting inside its read-to-write-back window, and a
+clearing read and a hit at forwarding distance meet at steps 6 and 7.
+
+The simulation of the SVA forms draws every packet length and every upset
+bit, with ``CLA_ACTIONS = 8`` for the whole of ``cla_fv_tb``. The unit's own
+``a_stage_copies`` needs a memory clear of at least five cycles, because
+its stage copy registers have no reset and still hold the copy of the reset
+cycles after a shorter clear. The only other harness that reads ``ACTIONS``
+(``cpl_halt``, through the range check of ``cla_upd_exec``) sees no
+difference, since its indices are 0 to 3 or out of range.
+
+In a ``make formal`` run with ``JOBS=2`` on the eight-core machine under a
+load average of 15 to 20, which took 264 s in all, ``scrub_ctr`` took 224 s
+(97 s of processor time) and ``scrub_ctr_cov`` 10 s. In its simulation the
+counter harness saw 35,813 hits and 2,964 host reads of the watched counter
+and 49 scrubs that corrected it. In 6 of those scrubs a hit on the same
+counter and copy fell in the scrub's window, and in 21 a host read of it
+waited there. A clearing read met a hit at forwarding distance 779 times
+with the clear first and 675 times with the hit first. The run fails when
+the host reads or any of the last four counts is zero.
 
 Proofs on the whole block
 -------------------------
@@ -551,6 +716,26 @@ properties can fail:
 
 The first, fourth, fifth, seventh, eighth and the last two faults also
 make the simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+   * - ``cla_ctr`` does not forward from the
+       operation four slots ahead in the copy
+       (``forward_far`` tied low)
+     - ``f_count`` fails in ``scrub_ctr`` at
+       step 12
+   * - ``cla_ctr`` does not forward into a scrub,
+       which then writes back the word it read
+     - ``f_count`` fails in ``scrub_ctr`` at
+       step 12
+   * - ``cla_ctr`` clears only copy A on a
+       clearing ``CTR_RD``
+     - ``f_count`` fails in ``scrub_ctr`` at
+       step 13, and with
+       ``f_count`` left out ``f_stored``
+       fails at step 13
+
+The first, fourth, fifth, seventh and eighth faults also make the
+simulation of the SVA forms fail, and so do the three ``cla_ctr`` faults: the
+first and third on ``a_stored`` and ``a_count``, the second on the unit's own
+``a_base_current``. Both ``cla_upd_cpl`` faults need four kept completions, since with two
 the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:

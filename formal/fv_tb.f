@@ -1,3 +1,4 @@
++define+CLA_ACTIONS=8
 rtl/pkg/cla_match_pkg.sv
 rtl/pkg/cla_layout_min.sv
 rtl/pkg/cla_ecc_pkg.sv
@@ -26,10 +27,12 @@ rtl/cla_bkt.sv
 formal/cla_scrub_word_fv.sv
 formal/cla_scrub_tree_fv.sv
 formal/cla_scrub_bkt_fv.sv
+rtl/cla_ctr.sv
 formal/cla_interlock_fv.sv
 formal/cla_credit_fv.sv
 formal/cla_fifo_fv.sv
 formal/cla_cpl_fv.sv
 formal/cla_cpl_halt_fv.sv
 formal/cla_ovf_order_fv.sv
+formal/cla_scrub_ctr_fv.sv
 formal/cla_fv_tb.sv

@@ -21,6 +21,7 @@ PROPERTY_SETS = [
     ("cpl_entries2", "cpl.sby", "entries2"),
     ("cpl_entries4", "cpl.sby", "entries4"),
     ("interlock", "interlock.sby", None),
+    ("scrub_ctr", "scrub_ctr.sby", "bounded"),
     ("credit", "credit.sby", None),
     ("fifo_depth8", "fifo.sby", "depth8"),
     ("fifo_depth5", "fifo.sby", "depth5"),
@@ -34,6 +35,7 @@ PROPERTY_SETS = [
     ("scrub_bkt_stage1", "scrub_bkt.sby", "stage1"),
     ("scrub_tree_race", "scrub_tree.sby", "race"),
     ("scrub_bkt_race", "scrub_bkt.sby", "race"),
+    ("scrub_ctr_cov", "scrub_ctr.sby", "reach"),
 ]
 
 SIM_CYCLES = 200000
@@ -148,7 +150,7 @@ def simulate(out, driver, timeout):
         return False, f"{reason} (log {log})"
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
               .splitlines() if line.startswith(("writes ", "watched ", "completions ", "halt: ",
-                                                          "records ", "scrub "))]
+                                                          "records ", "scrub ", "counters: "))]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
