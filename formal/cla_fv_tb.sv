@@ -250,6 +250,8 @@ module cla_fv_tb;
       .i_op       (sb_op),
       .i_cancel   (sb_cancel),
       .i_watch    (sb_watch)
+  );
+
   // Counter copies with scrubs, host reads and upsets
   logic                    sc_rst_n;
   logic [ACTION_IDX_W-1:0] sc_watch;
@@ -477,6 +479,8 @@ module cla_fv_tb;
     sb_op.data_b = {$urandom, $urandom};
     sb_cancel = chance(10);
     sb_watch = 16'($urandom % 4);
+  endtask
+
   // Lookups and ops on a few counters, the watched one often. It is one of
   // the first four, so that upsets kept on the first words still reach it.
   // A reset lasts a few cycles, so that the unit's pipeline registers, which
@@ -584,6 +588,7 @@ module cla_fv_tb;
            u_scrub_bkt.g_vis_word[0].u_vis_word.offered_r) +
           (u_scrub_bkt.g_vis_word[1].u_vis_word.writeback &&
            u_scrub_bkt.g_vis_word[1].u_vis_word.offered_r);
+    end
     if (u_scrub_ctr.rst_n) begin
       if (u_scrub_ctr.watched_hit) ctr_watched_hits++;
       if (u_scrub_ctr.ret_valid && !u_scrub_ctr.ret.cancelled && !u_scrub_ctr.op_scrub_r &&
