@@ -97,6 +97,8 @@ module cla_upd
   logic       [   DATA_B_W-1:0] desc_data_b;
   logic                         desc_err;
   logic       [           15:0] desc_index;
+  logic                         drop_err;
+  logic       [           15:0] drop_index;
   logic                         fetch_busy;
 
   logic                         cpl_room;
@@ -116,6 +118,13 @@ module cla_upd
   logic                         restart;
   logic                         exec_busy;
   logic                         cpl_busy;
+  logic                         cpl_axi_log_valid;
+  log_entry_t                   cpl_axi_log;
+  log_entry_t                   drop_log;
+  logic                         axi_log_cpl;
+  logic                         axi_log_drop;
+  logic                         exec_fetch_log;
+  logic                         axi_logged_r;
 
   logic       [LOG_SOURCES-1:0] log_event;
   log_entry_t                   log_event_entry    [LOG_SOURCES];
@@ -154,6 +163,8 @@ module cla_upd
       .o_desc_data_b(desc_data_b),
       .o_desc_err   (desc_err),
       .o_desc_index (desc_index),
+      .o_drop_err   (drop_err),
+      .o_drop_index (drop_index),
       .o_busy       (fetch_busy)
   );
 
@@ -261,10 +272,38 @@ module cla_upd
       .o_ecc_log_valid  (log_event[LOG_ECC]),
       .o_ecc_log        (log_event_entry[LOG_ECC]),
       .o_event          (o_event),
-      .o_axi_log_valid  (log_event[LOG_AXI]),
-      .o_axi_log        (log_event_entry[LOG_AXI]),
+      .o_axi_log_valid  (cpl_axi_log_valid),
+      .o_axi_log        (cpl_axi_log),
       .o_busy           (cpl_busy)
   );
+
+  // First AXI error of a halt
+  //
+  // Only one AXI entry is logged per halt, whichever of the completion
+  // writer, the halt on a failed fetch or a discarded fetch burst reports
+  // first. Discarded bursts count only while halted, because after RESUME
+  // their descriptors are fetched again and a lasting error halts anew.
+  always_comb begin
+    drop_log            = '0;
+    drop_log.code       = LOG_FETCH_AXI;
+    drop_log.desc_index = drop_index;
+  end
+
+  assign exec_fetch_log = log_event[LOG_EXEC] && log_event_entry[LOG_EXEC].code == LOG_FETCH_AXI;
+  assign axi_log_cpl = cpl_axi_log_valid && !axi_logged_r;
+  assign axi_log_drop = drop_err && o_halted && !axi_logged_r && !cpl_axi_log_valid;
+  assign log_event[LOG_AXI] = axi_log_cpl || axi_log_drop;
+  assign log_event_entry[LOG_AXI] = axi_log_cpl ? cpl_axi_log : drop_log;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      axi_logged_r <= 1'b0;
+    end else if (restart) begin
+      axi_logged_r <= 1'b0;
+    end else if (log_event[LOG_AXI] || exec_fetch_log) begin
+      axi_logged_r <= 1'b1;
+    end
+  end
 
   // Log entries, one per cycle. Each source adds at most one entry every few
   // cycles, so one held entry per source is enough.
@@ -297,6 +336,7 @@ module cla_upd
   end
 
   assign o_log_valid = log_take != '0;
+
   assign o_busy = fetch_busy || exec_busy || cpl_busy || (run && i_cmd_cons != i_cmd_prod);
 
   // Assertions
@@ -310,6 +350,29 @@ module cla_upd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         log_event[s] |-> !log_pending_r[s] || log_take[s]);
   end
+
+  // AXI entries from every source since the halt began
+  logic axi_entry;
+  logic axi_entries_r;
+
+  assign axi_entry = log_event[LOG_AXI] || exec_fetch_log;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      axi_entries_r <= 1'b0;
+    end else if (o_halt) begin
+      axi_entries_r <= axi_entry;
+    end else if (axi_entry) begin
+      axi_entries_r <= 1'b1;
+    end
+  end
+
+  a_one_axi_log :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_entry && !o_halt |-> !axi_entries_r);
+
+  a_axi_log_halts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      log_event[LOG_AXI] |-> o_halted || o_halt);
 
   a_log_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(log_take));

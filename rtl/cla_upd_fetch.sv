@@ -6,7 +6,8 @@
 // (halt, ring disabled) every slot is dropped at once and the fetch index
 // reloads from CMD_CONS. Reads already issued cannot be cancelled, so their
 // bursts are counted and discarded as they return, and no new read starts
-// until they have all come back.
+// until they have all come back. An error response on a discarded burst is
+// still reported with the burst's descriptor index so that a halt can log it.
 module cla_upd_fetch
   import cla_pkg::*;
 #(
@@ -42,6 +43,8 @@ module cla_upd_fetch
     output logic      [DATA_B_W-1:0] o_desc_data_b,
     output logic                     o_desc_err,
     output logic      [        15:0] o_desc_index,
+    output logic                     o_drop_err,
+    output logic      [        15:0] o_drop_index,
     output logic                     o_busy
 );
 
@@ -74,6 +77,7 @@ module cla_upd_fetch
   logic                               fetch_err_r;
   logic                               ar_valid_r;
   logic [           63:0]             ar_addr_r;
+  logic [           15:0]             ar_index_r;
   logic [INDEX_SHIFT-1:0]             base_offset_r;
   logic [           15:0]             base_low_r;
   logic [      PAD_W-1:0]             base_high_r;
@@ -90,6 +94,9 @@ module cla_upd_fetch
   logic [    COUNT_W-1:0]             drop_r;
   logic [    COUNT_W-1:0]             drop_nxt;
   logic [ BEAT_IDX_W-1:0]             beat_r;
+  logic [           15:0]             burst_index_r    [SLOTS];
+  logic [      PTR_W-1:0]             burst_wr_r;
+  logic [      PTR_W-1:0]             burst_rd_r;
 
   logic                               flush;
   logic                               issue;
@@ -142,12 +149,16 @@ module cla_upd_fetch
       out_r         <= '0;
       drop_r        <= '0;
       beat_r        <= '0;
+      burst_wr_r    <= '0;
+      burst_rd_r    <= '0;
     end else begin
       rready_r <= 1'b1;
       out_r    <= out_nxt;
       drop_r   <= drop_nxt;
 
       if (r_fire) beat_r <= i_axi_rlast ? '0 : beat_r + 1'b1;
+      if (ar_fire) burst_wr_r <= burst_wr_r + 1'b1;
+      if (r_end) burst_rd_r <= burst_rd_r + 1'b1;
 
       // Address channel
       if (issue) begin
@@ -245,7 +256,9 @@ module cla_upd_fetch
     if (issue) begin
       slot_index_r[tail_r] <= fetch_index_r;
       ar_addr_r            <= fetch_addr;
+      ar_index_r           <= fetch_index_r;
     end
+    if (ar_fire) burst_index_r[burst_wr_r] <= ar_index_r;
     if (r_keep && 32'(beat_r) < KEEP_BEATS) begin
       slot_data_r[fill_r][beat_r] <= i_axi_rdata;
     end
@@ -268,6 +281,11 @@ module cla_upd_fetch
   assign o_desc_data_b = slot_data_r[head_r][5][DATA_B_W-1:0];
   assign o_desc_err = slot_err_r[head_r];
   assign o_desc_index = slot_index_r[head_r];
+
+  // Discarded bursts
+  assign o_drop_err = r_fire && i_axi_rresp >= 2'b10 && (flush || drop_r != '0);
+  assign o_drop_index = burst_index_r[burst_rd_r];
+
   assign o_busy = used_r != '0 || out_r != '0 || ar_valid_r;
 
   // Assertions
@@ -287,6 +305,14 @@ module cla_upd_fetch
 
   a_drop_in_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r <= out_r);
+
+  a_burst_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_wr_r - burst_rd_r == PTR_W'(out_r));
+
+  a_kept_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_keep && !flush |-> burst_index_r[burst_rd_r] == slot_index_r[fill_r]);
 
   a_no_stray_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> out_r != '0);
