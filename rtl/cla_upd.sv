@@ -337,7 +337,10 @@ module cla_upd
 
   assign o_log_valid = log_take != '0;
 
-  assign o_busy = fetch_busy || exec_busy || cpl_busy || (run && i_cmd_cons != i_cmd_prod);
+  // Kept completions wait for RESUME, so in its error state the completion
+  // unit is busy only while a write or its response is outstanding
+  assign o_busy = fetch_busy || exec_busy || (cpl_err_state ? !cpl_quiet : cpl_busy) ||
+      (run && i_cmd_cons != i_cmd_prod);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -369,6 +372,10 @@ module cla_upd
 
   a_one_axi_log :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_entry && !o_halt |-> !axi_entries_r);
+
+  // Kept completions are written again after the restart
+  a_busy_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart && cpl_err_state |=> o_busy);
 
   a_axi_log_halts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

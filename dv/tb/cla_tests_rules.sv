@@ -283,6 +283,10 @@ task automatic test_halt_busy_clear();
         submit_text("COMMIT");
         u_mem.add_error(cpl_base + 16 * (k % cpl_size), cpl_base + 16 * (k % cpl_size) + 15, 1'b1,
                         HOST_SLVERR, 1);
+
+        // The NOP executes before the error response, so after RESUME only
+        // the kept completions keep the engine busy
+        u_mem.write_latency = 200;
       end
     endcase
     submit_text("NOP");
@@ -295,7 +299,16 @@ task automatic test_halt_busy_clear();
           "%s: STATUS %h with no write or fetch outstanding, expected HALTED, HALT_CODE %02h and BUSY clear",
           what, status, code));
     if (kind == 0) host_wait_front_past(k);
+
+    if (kind == 2)
+      csr_expect(CSR_CMD_CONS, 32'hffff, (k + 2) % cmd_size, {what, ": CMD_CONS past the NOP"});
     host_resume(kind == 0, (k + 1) % cmd_size, what);
+    if (kind == 2) begin
+      csr_read(CSR_STATUS, status);
+      check(status[2], $sformatf(
+            "%s: STATUS %h while the kept completions are rewritten, expected BUSY", what, status));
+      u_mem.write_latency = 2;
+    end
     ring_wait_idle();
   end
   host_gen_expect(1'b1, "halt_busy_clear: the COMMIT ran once");
