@@ -462,9 +462,7 @@ by ``CI_LONG`` in the Makefile, whose short forms run in their place (see
 corner builds, as set out in the "Builds in CI" section of "Top-level testbench".
 ``make release`` runs the tests of ``CI_LONG`` on the default build. Every test that CI runs passes except
 those listed in ``dv/tests/known_failures.txt``. On the shipped builds it
-lists two, ``halt_refused_fetch_error`` and ``halt_busy_clear``, which fail
-because the design disagrees with the specification (see `Halts, the
-completion ring and register timing`_).
+lists none.
 
 Not covered yet
 ---------------
@@ -1328,7 +1326,13 @@ Test                          What it checks
                               error and on a completion write error. Once no
                               host write is open, and 400 cycles later,
                               ``STATUS`` must show ``HALTED``, the cause and
-                              ``BUSY`` clear ("Registers").
+                              ``BUSY`` clear ("Registers"). The completion
+                              error runs at a write latency of 200 cycles,
+                              so the ``NOP`` behind the ``COMMIT`` executes
+                              before the error response and ``CMD_CONS``
+                              reaches ``CMD_PROD``. Right after ``RESUME``
+                              ``BUSY`` must be set, while the two kept
+                              completions are written again.
 ``cpl_base_during_halt``      The test reads the completion ring itself. An
                               ``ACT_WR`` at ``k``, a ``COMMIT``, a ``NOP`` and
                               another ``ACT_WR``, with the completion write of
@@ -1391,15 +1395,20 @@ the write to two edges after the response. On the default build the three
 windows held 1, 2 and 4 misses or error results with the old value and 17,
 18 and 24 with the new one.
 
-Two of the tests fail on the RTL of this release and are listed as known
-failures on every build:
-
-* ``halt_refused_fetch_error``: the log holds the ``DESC_RANGE`` entry
-  alone. The fetch errors of ``k+1`` and ``k+2`` were both requested before
-  the halt and answered during it, and neither was logged.
-* ``halt_busy_clear``: in the halt on the completion write error,
-  ``STATUS`` reads 0x707 (``BUSY`` set) with every write response in. The
-  halts on a refused descriptor and on a fetch error show ``BUSY`` clear.
+``halt_refused_fetch_error`` and ``halt_busy_clear`` pass on the default
+build (``make test``). The engine logs the first AXI error of a halt from
+whichever source reports it, a fetch burst discarded by the halt included,
+and while the completion unit holds its error state only its outstanding
+writes count toward ``BUSY``. To see that these checks can fail, two copies
+of the RTL were run once each on the default build. With the once-per-halt
+flag left off the discarded fetches, ``halt_refused_fetch_error`` failed and
+the engine's assertion ``a_one_axi_log`` fired on the second AXI entry. With
+the completion unit left out of ``BUSY`` outside its error state,
+``halt_busy_clear`` failed on ``BUSY`` after ``RESUME`` (``STATUS`` 0x001).
+On the build of one tree, 20 levels and 16 stages the four halt tests
+(``halt_first_cause``, ``halt_refused_fetch_error``, ``halt_busy_clear`` and
+``cpl_base_during_halt``) pass as well (``make test`` with the build's
+parameters).
 
 To see that the checks can fail, the expected values were changed in a copy
 of the testbench, one run each on the default build: ``halt_first_cause``
@@ -1415,8 +1424,7 @@ failed when it expected rule 30 where the bank's rule 29 wins.
 
 The new tests passed on the default build and on the build of one tree, 20
 levels and 16 stages (``make test TESTS="<the six tests> ovf_directed"
-JOBS=2`` with the build's parameters), apart from the two known failures,
-which failed there in the same way. ``ovf_directed`` passed on the ``min``
+JOBS=2`` with the build's parameters). ``ovf_directed`` passed on the ``min``
 corner build of one tree, 4 levels, 2 stages and 8 overflow entries
 (``make test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2
 OVF_ENTRIES=8 TESTS=ovf_directed``), where it had been a known failure.
