@@ -109,6 +109,7 @@ module cla_tree
   logic                         acc_is_leaf;
   logic                         acc_cancel;
   logic                         acc_writeback;
+  logic                         acc_fix_scrub;
   acc_ret_t                     ret;
   logic                         scrub_corrected_r;
   logic                         scrub_uncorrectable_r;
@@ -123,8 +124,8 @@ module cla_tree
   assign acc_cancel = i_acc_cancel && acc_scrub_r && !acc_writeback_r &&
       (acc_state_r == ACC_ENCODE || (acc_state_r == ACC_APPLY && !acc_applied));
 
-  assign acc_writeback = acc_state_r == ACC_FIX && acc_scrub_r && !acc_writeback_r &&
-      ret.corrected && !ret.uncorrectable;
+  assign acc_fix_scrub = acc_state_r == ACC_FIX && acc_scrub_r && !acc_writeback_r;
+  assign acc_writeback = acc_fix_scrub && ret.corrected && !ret.uncorrectable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,6 +144,9 @@ module cla_tree
     end
   end
 
+  // A scrub in its fix state loads the flags of a write-back whether or not
+  // it writes back, because the corrected flag comes too late for their
+  // enables. Without a write-back the op returns and never reads them again.
   always_ff @(posedge i_clk) begin
     if (acc_state_r == ACC_IDLE && i_acc_valid) begin
       acc_table_r     <= i_acc_op.table_sel;
@@ -153,7 +157,7 @@ module cla_tree
       acc_write_b_r   <= i_acc_op.write_b;
       acc_read_r      <= i_acc_op.read || i_acc_op.scrub;
       acc_inject_r    <= i_acc_op.inject;
-    end else if (acc_writeback) begin
+    end else if (acc_fix_scrub) begin
       acc_write_a_r   <= acc_table_r == TBL_NODE || acc_table_r == TBL_LEAF;
       acc_write_b_r   <= acc_table_r == TBL_BASE || acc_table_r == TBL_ROOT;
       acc_read_r      <= 1'b0;
@@ -181,7 +185,7 @@ module cla_tree
     end else if (acc_state_r == ACC_IDLE && i_acc_valid) begin
       acc_scrub_r     <= i_acc_op.scrub;
       acc_writeback_r <= 1'b0;
-    end else if (acc_writeback) begin
+    end else if (acc_fix_scrub) begin
       acc_writeback_r <= 1'b1;
     end
   end
