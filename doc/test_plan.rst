@@ -868,7 +868,12 @@ The offsets are swept one cycle apart across the point where the host
 operation reaches the unit together with the gap. We set that point from
 ``LATENCY``: the gap reaches the action memory about ``LATENCY - 7`` cycles
 after it leaves the parser, and the descriptor reaches the unit about 30
-cycles after the doorbell (``+SAR_MEET`` moves it). An ``ECC_CORR_T`` count
+cycles after the doorbell (``+SAR_MEET`` moves it). The full form has 16
+steps without a read gap and sweeps 16 offsets. A smaller bank gives fewer
+steps, and their offsets then spread over the same 16 cycles, as evenly as
+whole cycles allow (four cycles apart for the five steps of a bank of 32
+entries). With one cycle apart, five offsets covered only the side of the
+change where the host comes first. An ``ECC_CORR_T`` count
 that a lookup did not also add to ``ECC_CORR_CNT`` is a scrub report, so the
 test reads both with the keys off the broken words and tells whether the
 scrub read the old word ("scrub first") or came after the host write ("host
@@ -935,6 +940,15 @@ Layout's reduced build         -7 to 8         6 / 10       -2 and -1           
 On both the first marker reported at gap 0x41 and the 8 steps with a read
 gap were all scrub first, and every result matched the model (46,971 and
 47,523 results).
+
+With the offsets spread, the test passed on the coverage build (the
+Makefile's ``COVERAGE_BUILD``, 32 entries, eight steps): offsets -35, -31,
+-27, -23 and -19 without a read gap, scrub first at -35 and host first from
+-31 on, and the three steps with a read gap scrub first, 25,806 results
+(``make test`` with the build's parameters, 14 s). The default build and
+the bank of 512 entries (``NUM_TREES=8 OVF_ENTRIES=512``) keep 24 steps and
+the offsets above, and passed again, each with 10 of the 16 steps without
+a read gap host first (192 s for the bank of 512 entries).
 
 Short forms in CI
 ~~~~~~~~~~~~~~~~~

@@ -173,6 +173,9 @@ localparam int SAR_MISS_DP = 60000;
 localparam int SAR_SPACING = 64;
 localparam int SAR_READ_GAP = 32;
 localparam int SAR_UNIT_LIMIT = 300;
+// The full form sweeps 16 offsets one cycle apart. With fewer steps the
+// offsets spread over the same span, so that both orders still occur.
+localparam int SAR_SWEEP = 16;
 
 int sar_first;
 int sar_words;
@@ -367,6 +370,7 @@ task automatic test_scrub_action_race();
   if ($value$plusargs("SAR_STEPS=%d", gaps) && gaps < steps) steps = gaps;
   sar_words = 4 * steps;
   plain_steps = steps - (steps + 1) / 3;
+  if (!short_form && plain_steps > 0) spacing = (SAR_SWEEP + plain_steps - 1) / plain_steps;
   if (!$value$plusargs("SAR_MEET=%d", meet)) meet = 30 - (LATENCY - 7);
   start_up();
   ecc_log.delete();
