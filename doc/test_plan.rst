@@ -1000,11 +1000,23 @@ live generation 1 reads slot 0, so the host may rewrite it there, with rule
 ``10i + 3`` (action ``0x48 + i``), and the walk passes those words at the
 rate of a memory that keys leave free. ``SCRUB_POS`` shows this walk only in
 its turn, and the walk can pass a few words between two reads, so the test
-keeps the last word seen there. The write goes out 0 to 240 cycles after the
-walk was seen within four to six words of the target, and the test fails if
-the walk is first seen past it. The keys of generation 0 after the
+keeps the last word seen there. The write goes out after a random delay
+once the walk was seen within four to six words of the target, and the test
+fails if the walk is first seen past it. The keys of generation 0 after the
 ``COMMIT`` must take the new rule, and a readback must show it with no ECC
 flag. The race on visibility words themselves is left to ``ecc_scrub_race``.
+
+The walk must not pass the next target while one race goes on. So the
+scrubber is stopped from the ``COMMIT`` after the host write until the test
+waits for the next target, and ``SCRUB_CTRL.INTERVAL`` is set from the
+distance between targets. Two offers are at least ``INTERVAL`` cycles apart,
+so the walk moves at most one word in that many cycles. The test takes the
+smallest ``INTERVAL`` for which the delay and the write (200 cycles, three
+times the most we saw) move the walk less than the targets' distance less
+eight words, with the delay up to 240 cycles or eight times ``INTERVAL``,
+whichever is more. That gives ``INTERVAL`` 8 on the default build (64
+buckets apart), 13 on the layout's reduced build (42 apart) and 41 on the
+coverage build (21 apart), with delays up to 240, 240 and 328 cycles.
 
 ``scrub_action_race_short`` puts the first marker at action 7, so the walk
 reaches it after 8 gaps instead of 64, and runs six steps, two of them with
@@ -1039,14 +1051,15 @@ delivered 1,157,215, 1, 260,000, 292,394 and 53,707, and
 The short forms were also run once on the coverage build (``make test`` with
 the Makefile's ``COVERAGE_BUILD`` on the command line), since ``make
 coverage`` runs every top-level test. ``ecc_scrub_words_early`` and
-``ecc_scrub_part_early`` passed there, and ``ecc_scrub_race_early`` failed.
-That build has 64 buckets, so its targets are 21 buckets apart, and the
+``ecc_scrub_part_early`` passed there. ``ecc_scrub_race_early`` failed there
+at first, because with 64 buckets its targets are 21 buckets apart, and the
 walk, which no key slows while generation 1 is live, had passed buckets 21
 and 42 (it was seen at 26 and 63) by the time the test began to wait for
-them, so the test ended with two errors. This is a fault
-of the test's timing on small tables, not of the design, and the test has
-not been changed for it. The other short forms were not run on builds other
-than the default.
+them. With the stopped walk and ``INTERVAL`` above it passed on the coverage
+build, on the layout's reduced build (the Makefile's ``PNR_BUILD``) and on
+the default build, each time with all four writes placed while the walk was
+within six words of the target (``MEASURE scrub_race_early_near 4``). The
+other short forms were not run on builds other than the default.
 
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

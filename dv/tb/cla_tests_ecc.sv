@@ -1607,12 +1607,39 @@ task automatic race_slot_commit(bit gen, bit fresh[4]);
   ring_wait_idle();
 endtask
 
+// The walk must not pass the next target while one race goes on, and with 64
+// buckets the targets are only 21 apart. So we stop the scrubber from the
+// COMMIT after the host write until the next wait, and set INTERVAL so that
+// the walk moves less than the room between two waits in the random delay
+// and the write. Two offers are at least INTERVAL cycles apart, so the walk
+// takes at most one word per INTERVAL cycles. The delay grows with INTERVAL,
+// so that the write can still land on either side of the target's scrub.
+localparam int RACE_EARLY_DELAY = 240;
+// Cycles from the end of the delay to the end of the COMMIT, three times the
+// most we saw (51 to 66 cycles on the coverage and layout builds)
+localparam int RACE_EARLY_WRITE = 200;
+
+function automatic int race_early_delay(int interval);
+  return 8 * interval > RACE_EARLY_DELAY ? 8 * interval : RACE_EARLY_DELAY;
+endfunction
+
+// Room is counted from the last word seen before a target, six words ahead of
+// it at most, to the first word that the test may see before the next one
+function automatic int race_early_interval();
+  int room;
+  room = RACE_SPACING - 8;
+  for (int interval = 1; interval < 4096; interval++)
+    if ((race_early_delay(interval) + RACE_EARLY_WRITE) / interval + 1 <= room) return interval;
+  return 4096;
+endfunction
+
 task automatic test_ecc_scrub_race_early();
   tb_rule none[$];
   bit fresh[4];
   int near;
   int far;
   int last;
+  int interval;
   start_up();
   ecc_log.delete();
   set_default_action('h3f);
@@ -1656,7 +1683,12 @@ task automatic test_ecc_scrub_race_early();
   fork
     ecc_feed(none, 4500);
   join_none
-  csr_write(CSR_SCRUB_CTRL, 32'h1);
+  interval = race_early_interval();
+  check(interval < 4096, $sformatf("ecc_scrub_race: no INTERVAL fits %0d buckets between targets",
+                                   RACE_SPACING));
+  $display("ecc_scrub_race: targets %0d buckets apart, INTERVAL %0d, delay up to %0d cycles",
+           RACE_SPACING, interval, race_early_delay(interval));
+  csr_write(CSR_SCRUB_CTRL, {16'(interval), 15'd0, 1'b1});
 
   // SCRUB_POS shows this walk only in its turn, and the walk can pass a few
   // words between two reads of it, so we keep the last word seen there and
@@ -1670,8 +1702,10 @@ task automatic test_ecc_scrub_race_early();
     bit [31:0] position;
     bit found;
     longint start;
+    longint written;
     word  = RACE_SPACING * target;
     lead  = $urandom_range(2);
+    if (target > 0) csr_write(CSR_SCRUB_CTRL, {16'(interval), 15'd0, 1'b1});
 
     // Wait for the scrubber to come within a few words of the target
     start = tb_env::cycle;
@@ -1688,14 +1722,17 @@ task automatic test_ecc_scrub_race_early();
     check(found, $sformatf(
           "ecc_scrub_race: the walk was seen at bucket %0d when waiting for bucket %0d", last,
           word - lead - 4));
-    repeat ($urandom_range(240)) @(posedge clk);
+    repeat ($urandom_range(race_early_delay(interval))) @(posedge clk);
 
     // The new rule in slot 0, live in generation 0 for a while, then back to 1
     fresh[target] = 1'b1;
+    written = tb_env::cycle;
     submit_text(race_slot_line(target, 10 * target + 3));
     race_slot_commit(1'b0, fresh);
+    csr_write(CSR_SCRUB_CTRL, {16'(interval), 16'd0});
     $display("ecc_scrub_race: slot 0 of bucket %0d written %0d cycles after the wait began, %s %0d",
-             word, tb_env::cycle - start, "with the walk last seen at", last);
+             word, written - start, "with the walk last seen at", last);
+    $display("ecc_scrub_race: write and COMMIT took %0d cycles", tb_env::cycle - written);
     ecc_expect_read(TBL_SLOT, 0, 0, 0, word, ecc_line_data(
                     race_slot_line(target, 10 * target + 3), TBL_SLOT), 2'b00, $sformatf(
                     "race %0d, slot 0 of bucket %0d", target, word));
