@@ -389,7 +389,7 @@ MUTANT_PER_UNIT ?=
 # ecc_scrub_pass with a short form in the CI list (see the test plan), and
 # the soak's second seed.
 CI_LONG         := ecc_scrub_pass ecc_scrub_part ecc_scrub_words ecc_scrub_rate ecc_scrub_race \
-	scrub_action_race soak_mix_long soak_mix_seed2
+	scrub_action_race scrub_window_sweep soak_mix_long soak_mix_seed2
 RELEASE_SHORT   := four_rule random_lookup builder_update latency host_write_rate \
 	ovf_directed ovf_range ovf_epochs
 RELEASE_SHIPPED := $(RELEASE_SHORT) host_write_rate_seed30 host_write_rate_seed31 \

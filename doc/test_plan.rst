@@ -55,8 +55,8 @@ ECC and malformed tables               ``finding11_malformed``, ``tree_ecc``,   
                                        ``tree_malformed``, ``bkt_ecc``,                slot and action words, flips of the
                                        ``upd_read_ecc``, ``common_ecc``,               low index bits of base words, every
                                        ``scrub_host_race``,                            case of the malformed list, a host
-                                       ``scrub_host_race_seed90``                      write before the scrub read and after
-                                                                                       the write-back at the action and
+                                       ``scrub_host_race_seed90``,                     write before the scrub read and after
+                                       ``scrub_window_sweep``                          the write-back at the action and
                                                                                        bucket units
 Counters                               ``ctr_repeat_hits``,                            Hits at distances 1 to 16 in one and
                                        ``ctr_read_clear_traffic``,                     both copies with read-and-clear
@@ -564,6 +564,10 @@ Test                          What it checks
                               each timed to the cycle against the scrub of the
                               same record (below).
 ``scrub_action_race_short``   The same race in six steps from action 8 (below).
+``scrub_window_sweep``        A host write at every cycle from before a scrub
+                              is taken to after it returns, for action records
+                              and visibility words of generation N (below).
+``scrub_window_sweep_short``  The same for action records only (below).
 ``key_profile_edges``         All eight profiles reprogrammed, profile 0
                               included, and keys choosing one at random: the key
                               packed against bit 511, one-bit fields, fields one
@@ -950,6 +954,116 @@ the bank of 512 entries (``NUM_TREES=8 OVF_ENTRIES=512``) keep 24 steps and
 the offsets above, and passed again, each with 10 of the 16 steps without
 a read gap host first (192 s for the bank of 512 entries).
 
+Every offset of one scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scrub_window_sweep`` moves a host write one cycle at a time across the
+scrub of one word, for action records (``ACT_WR``) and for visibility words
+of generation N (``RULE_WR`` with ``vis`` only, generation 0 while
+generation 1 is live). It covers the rules of section "Scrubbing" of
+"Coloane-ACL interface specification" and its rows "Host write and scrub of
+one word" and "Host operation and a waiting scrub" of section "Concurrent
+requests". No key runs during a race, so the unit's memory is free in every
+cycle and the scrub reads and writes back as early as the unit can. That is
+the narrowest window a scrub has. A scrub that waits for a key gap to read,
+and is cancelled there, is the case of ``scrub_action_race``.
+
+Each word is raced once. The test runs the walk with ``INTERVAL = 0`` until
+the word three before the target is taken, slows the offers to one in 32
+cycles until the word before it is taken, and clears ``SCRUB_CTRL.ENABLE``,
+so the walk stops with the target next. The target is rewritten with
+``ECC_INJECT = 1``, its new content goes on the ring, the doorbell is rung,
+and the scrubber is enabled again after a chosen delay (or before the
+doorbell). ``cla_tb_watch``, bound into ``cla_top`` on the access and return
+bus between ``cla_gen`` and the action unit or bucket unit 0, records the
+cycle the host write reaches the unit (its offer, or the cancel that
+``cla_gen`` raises while the unit holds the scrub), the cycles the scrub is
+taken and returns, and the cycles the host write is taken and returns. The
+offset of a race is the cycle the host write reaches the unit less the
+cycle the scrub is taken. The next race aims at the offset that is still
+missing and was aimed at least often, from the last race's doorbell-to-unit
+and enable-to-take times. A missed aim is tried again with the delay moved
+by one to three cycles and the descriptor fetch up to two cycles slower,
+because the take falls only on some cycles after the enable.
+
+The window to cover is one race with the host write at the unit before the
+take, and every offset from 3 to two after the scrub's return. A host
+write that is ready when the scrub would be sent keeps it back, so the
+scrub is then taken after the write. The earliest a host write met a held
+scrub was offset 2 for actions and 3 for visibility words. The test fails
+if an offset of the window is not seen within 42 races of a kind.
+
+For every race the test checks that:
+
+* no scrub of the word holds the unit while the host write is taken;
+* a scrub taken before the host write either returns cancelled with no
+  correction, or returns corrected, having read the old word;
+* a scrub taken after the host write finds the word clean;
+* one ``SCRUB_CORR`` entry of the word, with its location and the syndrome
+  of the injected bit, is logged exactly when a scrub read the old word;
+* each offset seen twice gives the same order, and the order changes once,
+  from the host first to the scrub first.
+
+Then every raced word reads back as the host wrote it with no ECC flag.
+``ECC_CORR_T`` of actions and of visibility words equals the races won by
+the scrub, every other per-table count and ``ECC_UNCORR_T`` are zero,
+``ECC_CORR_CNT`` and ``ECC_UNCORR_CNT`` are zero, and the log holds only the
+entries above. Last, generation 0 is committed with the rule of every raced
+word visible. Rule ``w`` sits alone in slot 0 of bucket ``w`` with DP
+``200 + w`` and action ``8 + w``, under a tree that cuts DP into four a
+node. Four keys reach each raced word and 16 miss, and the scoreboard checks
+them against the model, so a lookup sees the host's action record and the
+host's visibility.
+
+``scrub_window_sweep_short`` races the action records only, because the
+visibility words of generation 0 come after every slot word in the walk of
+bucket unit 0 (12,288 words on the default build, about 115,000 cycles).
+The long form runs in ``make release``.
+
+Both forms ran through ``make test TESTS="scrub_window_sweep
+scrub_window_sweep_short"`` on the default build and on the build of 20
+levels and 16 stages. The processor times are of a second run of each
+simulation from its compiled build, under ``time``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 22 8
+
+   * - Build
+     - Kind
+     - Races (host first / scrub first)
+     - Offsets seen
+     - Return
+   * - Default
+     - Actions
+     - 14 (1 / 13)
+     - -7, 3 to 8
+     - 5
+   * - Default
+     - Visibility words
+     - 11 (2 / 9)
+     - -6, -3, 3 to 9
+     - 6
+   * - 20 levels
+     - Actions
+     - 15 (1 / 14)
+     - -3, 3 to 7, 10
+     - 5
+   * - 20 levels
+     - Visibility words
+     - 12 (2 / 10)
+     - -3, 3 to 8, 14
+     - 6
+
+Every race at a negative offset had the scrub taken after the host write's
+return, and found the word clean. Every race from offset 3 on had the scrub
+read the old word first, log it and write it back before the host write was
+taken. No scrub was cancelled, so the cancel of a scrub that had not read
+yet is not reached with the memory free. On the default build the long form
+took 92 s of processor time and the short form 29 s, on the build of 20
+levels 80 s and 10 s. The layout's reduced build (``PNR_BUILD``) passed the
+long form too, in 15 and 16 races.
+
 Short forms in CI
 ~~~~~~~~~~~~~~~~~
 
@@ -958,7 +1072,9 @@ quarter of the default build's processor time in CI. Each has a short form
 that runs on the default build in CI in its place and keeps every check of
 the long form that can happen before it stops. The long forms and
 ``ecc_scrub_pass`` are named by ``CI_LONG`` in the Makefile and run in
-``make release``.
+``make release``. ``scrub_window_sweep`` joined them later, with
+``scrub_window_sweep_short`` in CI, which leaves out the visibility words
+(section `Every offset of one scrub`_).
 
 ``ecc_scrub_words_early`` breaks words near the start of each unit's walk:
 nodes of levels 1 and 2 (the corrected one in the last tree), slots of

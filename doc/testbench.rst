@@ -50,7 +50,10 @@ File                       Contents
 ``cla_tests_scrub.sv``     Scrubber tests that stop before the pass ends
 ``cla_tests_param.sv``     Key-profile tests, and the cases of small builds
 ``cla_tests_soak.sv``      The soak test, every feature at once
+``cla_tests_sweep.sv``     A host write swept across one scrub, cycle by cycle
 ``cla_tb_cover.sv``        Cover points, bound into the design and ``cla_tb``
+``cla_tb_watch.sv``        Access bus observer of one unit, bound into
+                           ``cla_top``
 =========================  ==================================================
 
 Reference model and scoreboard

@@ -7,3 +7,4 @@ dv/tb/cla_tb_csr.sv
 dv/tb/cla_tb_axi_mem.sv
 dv/tb/cla_tb.sv
 dv/tb/cla_tb_cover.sv
+dv/tb/cla_tb_watch.sv

@@ -886,6 +886,7 @@ module cla_tb
   `include "cla_tests_full.sv"
   `include "cla_tests_soak.sv"
   `include "cla_tests_gaps.sv"
+  `include "cla_tests_sweep.sv"
 
   // ---------------------------------------------------------------------------
   // Dispatcher
@@ -922,7 +923,8 @@ module cla_tb
     if (!top_test_known(selected) && !host_test_known(selected) && !ctr_test_known(selected) &&
         !ovf_test_known(selected) && !param_test_known(selected) && !scrub_test_known(selected) &&
         !ecc_test_known(selected) && !full_test_known(selected) &&
-        !soak_test_known(selected) && !gaps_test_known(selected)) begin
+        !soak_test_known(selected) && !gaps_test_known(selected) &&
+        !sweep_test_known(selected)) begin
       $display("TEST %s FAILED unknown test name", test_name);
       $fatal(1, "unknown test");
     end
