@@ -965,8 +965,9 @@ generation 1 is live). It covers the rules of section "Scrubbing" of
 one word" and "Host operation and a waiting scrub" of section "Concurrent
 requests". No key runs during a race, so the unit's memory is free in every
 cycle and the scrub reads and writes back as early as the unit can. That is
-the narrowest window a scrub has. A scrub that waits for a key gap to read,
-and is cancelled there, is the case of ``scrub_action_race``.
+the narrowest window a scrub has. Two more action races follow with keys on
+every cycle and ``UPD_SHARE = 0``, where the scrub waits in the unit for a
+key gap to read (below).
 
 Each word is raced once. The test runs the walk with ``INTERVAL = 0`` until
 the word three before the target is taken, slows the offers to one in 32
@@ -1004,6 +1005,18 @@ For every race the test checks that:
 * each offset seen twice gives the same order, and the order changes once,
   from the host first to the scrub first.
 
+The two keyed races take the next two action words. The scrub is taken
+while keys run on every cycle, and the scrubber is stopped again. In the
+first race the host write reaches the unit with no gap since the take, so
+the scrub has not read: it must return cancelled within eight cycles, the
+host write lands in a later gap, and the scrub offered again finds the
+host's clean word. In the second race one key gap goes first, at least
+``LATENCY + 64`` cycles before the doorbell, so the scrub has read: eight
+cycles after the host write reaches the unit neither the scrub nor the host
+write may have returned or been taken, since the write-back waits for the
+next gap, and then the scrub must return corrected before the host write is
+taken.
+
 Then every raced word reads back as the host wrote it with no ECC flag.
 ``ECC_CORR_T`` of actions and of visibility words equals the races won by
 the scrub, every other per-table count and ``ECC_UNCORR_T`` are zero,
@@ -1022,8 +1035,7 @@ The long form runs in ``make release``.
 
 Both forms ran through ``make test TESTS="scrub_window_sweep
 scrub_window_sweep_short"`` on the default build and on the build of 20
-levels and 16 stages. The processor times are of a second run of each
-simulation from its compiled build, under ``time``:
+levels and 16 stages, with these races in the sweep:
 
 .. list-table::
    :header-rows: 1
@@ -1058,11 +1070,17 @@ simulation from its compiled build, under ``time``:
 Every race at a negative offset had the scrub taken after the host write's
 return, and found the word clean. Every race from offset 3 on had the scrub
 read the old word first, log it and write it back before the host write was
-taken. No scrub was cancelled, so the cancel of a scrub that had not read
-yet is not reached with the memory free. On the default build the long form
-took 92 s of processor time and the short form 29 s, on the build of 20
-levels 80 s and 10 s. The layout's reduced build (``PNR_BUILD``) passed the
-long form too, in 15 and 16 races.
+taken. No scrub of the sweep was cancelled, because with the memory free no
+host write met a scrub that had not read. The keyed races gave the
+cancelled scrub and the waiting host write on every build.
+
+On the default build the long form took 137 s of processor time and the
+short form 49 s, on the build of 20 levels 77 s and 28 s (user and system
+time of the simulator). Before the keyed races were added the two forms had
+taken 92 s and 29 s on the default build, so the long form is over the
+120 s aimed at and runs in ``make release`` only. The coverage build
+passed both forms and the layout's reduced build (``PNR_BUILD``) the long
+form, each in 15 and 16 races of the sweep.
 
 Short forms in CI
 ~~~~~~~~~~~~~~~~~

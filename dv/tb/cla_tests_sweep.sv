@@ -8,7 +8,9 @@
 // and move the write one cycle at a time from before the scrub is taken to
 // after it returns. No key runs during a race, so the unit's memory is free
 // in every cycle and the scrub reads and writes back as early as the unit
-// allows, which is the narrowest window a scrub has.
+// allows, which is the narrowest window a scrub has. Two more action races
+// hold the scrub behind keys, so that the host write meets it before and
+// after its read.
 //
 // The walk is stopped (SCRUB_CTRL.ENABLE clear) just before each target. The
 // target then gets a single-bit error through ECC_INJECT, its new content
@@ -52,6 +54,9 @@ localparam int SWS_OFFSET_MAX = 12;
 // for actions and three for visibility words, and we ask for every offset
 // from three on.
 localparam int SWS_HELD = 3;
+localparam int SWS_MISS_DP = 60000;
+localparam int SWS_SPACING = 64;
+localparam int SWS_GAP_LIMIT = 40;
 
 typedef struct {
   int  offset;
@@ -392,6 +397,119 @@ function automatic int sws_boundary(string name, sws_race_t seen[int]);
   return boundary;
 endfunction
 
+// Keys that miss every rule, the first after a gap of the given cycles
+task automatic sws_keys(int count, int gap = 0);
+  for (int i = 0; i < count; i++) u_parser.push(ecc_key(SWS_MISS_DP, i == 0 ? gap : 0));
+endtask
+
+// Waits until fewer than SWS_SPACING keys are queued. The queue never runs
+// dry, so that it makes no gap of its own.
+task automatic sws_wait_low();
+  while (u_parser.pending() >= SWS_SPACING) @(posedge clk);
+endtask
+
+// A one-cycle gap and enough keys behind it for the gap to pass the action
+// memory and for what the unit does next to start
+task automatic sws_gap();
+  sws_keys(LATENCY + 2 * SWS_SPACING, 1);
+  sws_wait_low();
+endtask
+
+// An action scrub that waits for its read behind keys on every cycle, with
+// UPD_SHARE = 0 so that the memory is free only in the gaps we give. The
+// host write reaches the unit with no gap since the take, so the scrub has
+// not read and must be cancelled, or after one gap that has passed the
+// memory long before, so the scrub has read and the write must wait for
+// the write-back. Returns whether the scrub read first.
+task automatic sws_keyed_race(input int word, input bit read_first, output bit scrub_first);
+  int index;
+  int gaps;
+  longint start;
+  longint reach_cycle;
+  longint take_cycle;
+  sws_race_t race;
+  bit ready;
+  index = sws_index(word);
+  scrub_first = 1'b0;
+  sws_walk_to(word, 4 * SWS_RACE_LIMIT, ready);
+  if (!ready) begin
+    check(1'b0, $sformatf("scrub_window_sweep: action %0d was offered before its keyed race",
+                          index));
+    return;
+  end
+  ecc_submit(sws_line(word, 1'b0), 1);
+  sws_mark = tb_watch::events.size();
+
+  // Keys first, then the scrub is taken and waits
+  u_consumer.mode = u_consumer.READY_ALWAYS;
+  u_parser.mode = u_parser.MODE_CONTINUOUS;
+  sws_keys(2 * LATENCY + SWS_SPACING);
+  sws_wait_low();
+  start = tb_env::cycle;
+  sws_scrub_ctrl(0, 1'b1);
+  while (sws_find(WATCH_SCRUB_TAKEN, index) < 0 && tb_env::cycle - start < SWS_RACE_LIMIT) begin
+    sws_keys(1);
+    @(posedge clk);
+  end
+  sws_scrub_ctrl(SWS_STOP_INTERVAL, 1'b0);
+  if (read_first) sws_gap();
+  sws_keys(2 * LATENCY + SWS_SPACING);
+
+  // The host write, then gaps until it and a scrub that read the word have
+  // returned, with the scrubber on again for a cancelled scrub
+  submit_text(sws_line(word, 1'b1));
+  ring_doorbell();
+  start = tb_env::cycle;
+  while (sws_find(WATCH_CANCEL, index) < 0 && sws_find(WATCH_HOST_OFFERED, index) < 0 &&
+         tb_env::cycle - start < SWS_RACE_LIMIT)
+    @(posedge clk);
+  repeat (8) @(posedge clk);
+  if (read_first)
+    check(sws_find(WATCH_SCRUB_DONE, index) < 0 && sws_find(WATCH_HOST_TAKEN, index) < 0,
+          $sformatf("scrub_window_sweep: action %0d, %s before the write-back's free cycle",
+                    index, sws_find(WATCH_SCRUB_DONE, index) >= 0 ? "the scrub returned" :
+                    "the host write was taken"));
+  else
+    check(sws_find(WATCH_SCRUB_DONE, index) >= 0 &&
+          tb_watch::events[sws_find(WATCH_SCRUB_DONE, index)].cancelled, $sformatf(
+          "scrub_window_sweep: action %0d, the scrub waiting for its read was not dropped",
+          index));
+  gaps = 0;
+  while (!sws_race_over(index) && gaps < SWS_GAP_LIMIT) begin
+    int done;
+    done = sws_find(WATCH_SCRUB_DONE, index);
+    if (done >= 0 && tb_watch::events[done].cancelled && sws_find(WATCH_HOST_DONE, index) >= 0 &&
+        sws_find(WATCH_SCRUB_TAKEN, index, done) < 0) begin
+      start = tb_env::cycle;
+      sws_scrub_ctrl(SWS_STOP_INTERVAL, 1'b1);
+      while (sws_find(WATCH_SCRUB_TAKEN, index, done) < 0 && tb_env::cycle - start < SWS_RACE_LIMIT
+             ) begin
+        sws_keys(1);
+        @(posedge clk);
+      end
+      sws_scrub_ctrl(SWS_STOP_INTERVAL, 1'b0);
+    end
+    sws_gap();
+    gaps++;
+  end
+  check(sws_race_over(index), $sformatf(
+        "scrub_window_sweep: keyed race on action %0d not over after %0d gaps", index, gaps));
+  u_parser.flush();
+  wait_drain();
+  ring_wait_idle();
+
+  race = sws_judge(index, reach_cycle, take_cycle);
+  scrub_first = race.scrub_first;
+  $display("scrub_window_sweep: keyed action %0d, host write at offset %0d from the take%s: scrub %s, %s first",
+           index, race.offset, read_first ? " after a read gap" : "", race.cancelled ?
+           "cancelled" : "not cancelled", race.scrub_first ? "scrub" : "host");
+  check(race.cancelled == !read_first && race.scrub_first == read_first, $sformatf(
+        "scrub_window_sweep: keyed action %0d %s the read: scrub %s, %s first", index,
+        read_first ? "after" : "before", race.cancelled ? "cancelled" : "not cancelled",
+        race.scrub_first ? "scrub" : "host"));
+  sws_expect_report(word, race.scrub_first);
+endtask
+
 // Races one table kind until every offset of its window is seen
 task automatic sws_kind(input bit vis, input longint walk_limit, ref bit used[SWS_WORDS],
                         ref int scrub_firsts);
@@ -501,6 +619,17 @@ task automatic sws_kind(input bit vis, input longint walk_limit, ref bit used[SW
     check(seen.exists(offset), $sformatf(
           "scrub_window_sweep: %s offset %0d not reached in %0d races", name, offset, trials));
   sws_show(name, seen, boundary, window, trials);
+
+  // Two more action races with the scrub held by keys: the host write before
+  // its read, and after it
+  if (!vis)
+  for (int keyed = 0; keyed < 2 && word < SWS_WORDS; keyed++) begin
+    bit keyed_first;
+    sws_keyed_race(word, keyed[0], keyed_first);
+    used[word] = 1'b1;
+    if (keyed_first) scrub_firsts++;
+    word++;
+  end
   $display("MEASURE scrub_window_%s_races %0d", vis ? "vis" : "action", trials);
   $display("MEASURE scrub_window_%s_return_offset %0d", vis ? "vis" : "action", window);
   sws_expect_words(used);
