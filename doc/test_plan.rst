@@ -55,8 +55,8 @@ ECC and malformed tables               ``finding11_malformed``, ``tree_ecc``,   
                                        ``tree_malformed``, ``bkt_ecc``,                slot and action words, flips of the
                                        ``upd_read_ecc``, ``common_ecc``,               low index bits of base words, every
                                        ``scrub_host_race``,                            case of the malformed list, a host
-                                       ``scrub_host_race_seed90``                      write before the scrub read and after
-                                                                                       the write-back at the action and
+                                       ``scrub_host_race_seed90``,                     write before the scrub read and after
+                                       ``scrub_window_sweep``                          the write-back at the action and
                                                                                        bucket units
 Counters                               ``ctr_repeat_hits``,                            Hits at distances 1 to 16 in one and
                                        ``ctr_read_clear_traffic``,                     both copies with read-and-clear
@@ -574,6 +574,10 @@ Test                          What it checks
                               each timed to the cycle against the scrub of the
                               same record (below).
 ``scrub_action_race_short``   The same race in six steps from action 8 (below).
+``scrub_window_sweep``        A host write at every cycle from before a scrub
+                              is taken to after it returns, for action records
+                              and visibility words of generation N (below).
+``scrub_window_sweep_short``  The same for action records only (below).
 ``key_profile_edges``         All eight profiles reprogrammed, profile 0
                               included, and keys choosing one at random: the key
                               packed against bit 511, one-bit fields, fields one
@@ -878,7 +882,12 @@ The offsets are swept one cycle apart across the point where the host
 operation reaches the unit together with the gap. We set that point from
 ``LATENCY``: the gap reaches the action memory about ``LATENCY - 7`` cycles
 after it leaves the parser, and the descriptor reaches the unit about 30
-cycles after the doorbell (``+SAR_MEET`` moves it). An ``ECC_CORR_T`` count
+cycles after the doorbell (``+SAR_MEET`` moves it). The full form has 16
+steps without a read gap and sweeps 16 offsets. A smaller bank gives fewer
+steps, and their offsets then spread over the same 16 cycles, as evenly as
+whole cycles allow (four cycles apart for the five steps of a bank of 32
+entries). With one cycle apart, five offsets covered only the side of the
+change where the host comes first. An ``ECC_CORR_T`` count
 that a lookup did not also add to ``ECC_CORR_CNT`` is a scrub report, so the
 test reads both with the keys off the broken words and tells whether the
 scrub read the old word ("scrub first") or came after the host write ("host
@@ -946,6 +955,143 @@ On both the first marker reported at gap 0x41 and the 8 steps with a read
 gap were all scrub first, and every result matched the model (46,971 and
 47,523 results).
 
+With the offsets spread, the test passed on the coverage build (the
+Makefile's ``COVERAGE_BUILD``, 32 entries, eight steps): offsets -35, -31,
+-27, -23 and -19 without a read gap, scrub first at -35 and host first from
+-31 on, and the three steps with a read gap scrub first, 25,806 results
+(``make test`` with the build's parameters, 14 s). The default build and
+the bank of 512 entries (``NUM_TREES=8 OVF_ENTRIES=512``) keep 24 steps and
+the offsets above, and passed again, each with 10 of the 16 steps without
+a read gap host first (192 s for the bank of 512 entries).
+
+Every offset of one scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scrub_window_sweep`` moves a host write one cycle at a time across the
+scrub of one word, for action records (``ACT_WR``) and for visibility words
+of generation N (``RULE_WR`` with ``vis`` only, generation 0 while
+generation 1 is live). It covers the rules of section "Scrubbing" of
+"Coloane-ACL interface specification" and its rows "Host write and scrub of
+one word" and "Host operation and a waiting scrub" of section "Concurrent
+requests". No key runs during a race, so the unit's memory is free in every
+cycle and the scrub reads and writes back as early as the unit can. That is
+the narrowest window a scrub has. Two more action races follow with keys on
+every cycle and ``UPD_SHARE = 0``, where the scrub waits in the unit for a
+key gap to read (below).
+
+Each word is raced once. The test runs the walk with ``INTERVAL = 0`` until
+the word three before the target is taken, slows the offers to one in 32
+cycles until the word before it is taken, and clears ``SCRUB_CTRL.ENABLE``,
+so the walk stops with the target next. The target is rewritten with
+``ECC_INJECT = 1``, its new content goes on the ring, the doorbell is rung,
+and the scrubber is enabled again after a chosen delay (or before the
+doorbell). ``cla_tb_watch``, bound into ``cla_top`` on the access and return
+bus between ``cla_gen`` and the action unit or bucket unit 0, records the
+cycle the host write reaches the unit (its offer, or the cancel that
+``cla_gen`` raises while the unit holds the scrub), the cycles the scrub is
+taken and returns, and the cycles the host write is taken and returns. The
+offset of a race is the cycle the host write reaches the unit less the
+cycle the scrub is taken. The next race aims at the offset that is still
+missing and was aimed at least often, from the last race's doorbell-to-unit
+and enable-to-take times. A missed aim is tried again with the delay moved
+by one to three cycles and the descriptor fetch up to two cycles slower,
+because the take falls only on some cycles after the enable.
+
+The window to cover is one race with the host write at the unit before the
+take, and every offset from 3 to two after the scrub's return. A host
+write that is ready when the scrub would be sent keeps it back, so the
+scrub is then taken after the write. The earliest a host write met a held
+scrub was offset 2 for actions and 3 for visibility words. The test fails
+if an offset of the window is not seen within 42 races of a kind.
+
+For every race the test checks that:
+
+* no scrub of the word holds the unit while the host write is taken;
+* a scrub taken before the host write either returns cancelled with no
+  correction, or returns corrected, having read the old word;
+* a scrub taken after the host write finds the word clean;
+* one ``SCRUB_CORR`` entry of the word, with its location and the syndrome
+  of the injected bit, is logged exactly when a scrub read the old word;
+* each offset seen twice gives the same order, and the order changes once,
+  from the host first to the scrub first.
+
+The two keyed races take the next two action words. The scrub is taken
+while keys run on every cycle, and the scrubber is stopped again. In the
+first race the host write reaches the unit with no gap since the take, so
+the scrub has not read: it must return cancelled within eight cycles, the
+host write lands in a later gap, and the scrub offered again finds the
+host's clean word. In the second race one key gap goes first, at least
+``LATENCY + 64`` cycles before the doorbell, so the scrub has read: eight
+cycles after the host write reaches the unit neither the scrub nor the host
+write may have returned or been taken, since the write-back waits for the
+next gap, and then the scrub must return corrected before the host write is
+taken.
+
+Then every raced word reads back as the host wrote it with no ECC flag.
+``ECC_CORR_T`` of actions and of visibility words equals the races won by
+the scrub, every other per-table count and ``ECC_UNCORR_T`` are zero,
+``ECC_CORR_CNT`` and ``ECC_UNCORR_CNT`` are zero, and the log holds only the
+entries above. Last, generation 0 is committed with the rule of every raced
+word visible. Rule ``w`` sits alone in slot 0 of bucket ``w`` with DP
+``200 + w`` and action ``8 + w``, under a tree that cuts DP into four a
+node. Four keys reach each raced word and 16 miss, and the scoreboard checks
+them against the model, so a lookup sees the host's action record and the
+host's visibility.
+
+``scrub_window_sweep_short`` races the action records only, because the
+visibility words of generation 0 come after every slot word in the walk of
+bucket unit 0 (12,288 words on the default build, about 115,000 cycles).
+The long form runs in ``make release``.
+
+Both forms ran through ``make test TESTS="scrub_window_sweep
+scrub_window_sweep_short"`` on the default build and on the build of 20
+levels and 16 stages, with these races in the sweep:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 22 8
+
+   * - Build
+     - Kind
+     - Races (host first / scrub first)
+     - Offsets seen
+     - Return
+   * - Default
+     - Actions
+     - 14 (1 / 13)
+     - -7, 3 to 8
+     - 5
+   * - Default
+     - Visibility words
+     - 11 (2 / 9)
+     - -6, -3, 3 to 9
+     - 6
+   * - 20 levels
+     - Actions
+     - 15 (1 / 14)
+     - -3, 3 to 7, 10
+     - 5
+   * - 20 levels
+     - Visibility words
+     - 12 (2 / 10)
+     - -3, 3 to 8, 14
+     - 6
+
+Every race at a negative offset had the scrub taken after the host write's
+return, and found the word clean. Every race from offset 3 on had the scrub
+read the old word first, log it and write it back before the host write was
+taken. No scrub of the sweep was cancelled, because with the memory free no
+host write met a scrub that had not read. The keyed races gave the
+cancelled scrub and the waiting host write on every build.
+
+On the default build the long form took 137 s of processor time and the
+short form 49 s, on the build of 20 levels 77 s and 28 s (user and system
+time of the simulator). Before the keyed races were added the two forms had
+taken 92 s and 29 s on the default build, so the long form is over the
+120 s aimed at and runs in ``make release`` only. The coverage build
+passed both forms and the layout's reduced build (``PNR_BUILD``) the long
+form, each in 15 and 16 races of the sweep.
+
 Short forms in CI
 ~~~~~~~~~~~~~~~~~
 
@@ -954,7 +1100,9 @@ quarter of the default build's processor time in CI. Each has a short form
 that runs on the default build in CI in its place and keeps every check of
 the long form that can happen before it stops. The long forms and
 ``ecc_scrub_pass`` are named by ``CI_LONG`` in the Makefile and run in
-``make release``.
+``make release``. ``scrub_window_sweep`` joined them later, with
+``scrub_window_sweep_short`` in CI, which leaves out the visibility words
+(section `Every offset of one scrub`_).
 
 ``ecc_scrub_words_early`` breaks words near the start of each unit's walk:
 nodes of levels 1 and 2 (the corrected one in the last tree), slots of
@@ -996,11 +1144,23 @@ live generation 1 reads slot 0, so the host may rewrite it there, with rule
 ``10i + 3`` (action ``0x48 + i``), and the walk passes those words at the
 rate of a memory that keys leave free. ``SCRUB_POS`` shows this walk only in
 its turn, and the walk can pass a few words between two reads, so the test
-keeps the last word seen there. The write goes out 0 to 240 cycles after the
-walk was seen within four to six words of the target, and the test fails if
-the walk is first seen past it. The keys of generation 0 after the
+keeps the last word seen there. The write goes out after a random delay
+once the walk was seen within four to six words of the target, and the test
+fails if the walk is first seen past it. The keys of generation 0 after the
 ``COMMIT`` must take the new rule, and a readback must show it with no ECC
 flag. The race on visibility words themselves is left to ``ecc_scrub_race``.
+
+The walk must not pass the next target while one race goes on. So the
+scrubber is stopped from the ``COMMIT`` after the host write until the test
+waits for the next target, and ``SCRUB_CTRL.INTERVAL`` is set from the
+distance between targets. Two offers are at least ``INTERVAL`` cycles apart,
+so the walk moves at most one word in that many cycles. The test takes the
+smallest ``INTERVAL`` for which the delay and the write (200 cycles, three
+times the most we saw) move the walk less than the targets' distance less
+eight words, with the delay up to 240 cycles or eight times ``INTERVAL``,
+whichever is more. That gives ``INTERVAL`` 8 on the default build (64
+buckets apart), 13 on the layout's reduced build (42 apart) and 41 on the
+coverage build (21 apart), with delays up to 240, 240 and 328 cycles.
 
 ``scrub_action_race_short`` puts the first marker at action 7, so the walk
 reaches it after 8 gaps instead of 64, and runs six steps, two of them with
@@ -1035,14 +1195,15 @@ delivered 1,157,215, 1, 260,000, 292,394 and 53,707, and
 The short forms were also run once on the coverage build (``make test`` with
 the Makefile's ``COVERAGE_BUILD`` on the command line), since ``make
 coverage`` runs every top-level test. ``ecc_scrub_words_early`` and
-``ecc_scrub_part_early`` passed there, and ``ecc_scrub_race_early`` failed.
-That build has 64 buckets, so its targets are 21 buckets apart, and the
+``ecc_scrub_part_early`` passed there. ``ecc_scrub_race_early`` failed there
+at first, because with 64 buckets its targets are 21 buckets apart, and the
 walk, which no key slows while generation 1 is live, had passed buckets 21
 and 42 (it was seen at 26 and 63) by the time the test began to wait for
-them, so the test ended with two errors. This is a fault
-of the test's timing on small tables, not of the design, and the test has
-not been changed for it. The other short forms were not run on builds other
-than the default.
+them. With the stopped walk and ``INTERVAL`` above it passed on the coverage
+build, on the layout's reduced build (the Makefile's ``PNR_BUILD``) and on
+the default build, each time with all four writes placed while the walk was
+within six words of the target (``MEASURE scrub_race_early_near 4``). The
+other short forms were not run on builds other than the default.
 
 Commit with both generations held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -53,7 +53,10 @@ File                       Contents
 ``cla_tests_rules.sv``     Halt causes, kept completions across a
                            ``CPL_BASE`` change, action registers written
                            under keys, unaligned CSR accesses
+``cla_tests_sweep.sv``     A host write swept across one scrub, cycle by cycle
 ``cla_tb_cover.sv``        Cover points, bound into the design and ``cla_tb``
+``cla_tb_watch.sv``        Access bus observer of one unit, bound into
+                           ``cla_top``
 =========================  ==================================================
 
 Reference model and scoreboard
