@@ -199,6 +199,81 @@ module cla_fv_tb;
       .i_second_action (or_second_action)
   );
 
+  // Overflow entries under scrubs, host writes and upsets
+  logic              so_rst_n;
+  logic              so_valid;
+  logic              so_gen;
+  logic [ KEY_W-1:0] so_key;
+  logic              so_op_valid;
+  logic [       1:0] so_op_kind;
+  logic              so_op_index;
+  logic              so_op_write_a;
+  logic              so_op_write_b;
+  logic              so_op_gen;
+  logic [SLOT_W-1:0] so_op_slot;
+  logic              so_op_vis;
+  logic [       1:0] so_op_inject;
+  logic              so_cancel;
+  logic              so_upset;
+  logic              so_upset_entry;
+  logic [       1:0] so_upset_part;
+  logic [       7:0] so_upset_bit;
+  logic              so_watch;
+
+  cla_scrub_ovf_fv #(
+      .OVF_ENTRIES(2)
+  ) u_scrub_ovf (
+      .i_clk        (clk),
+      .i_rst_n      (so_rst_n),
+      .i_valid      (so_valid),
+      .i_gen        (so_gen),
+      .i_key        (so_key),
+      .i_op_valid   (so_op_valid),
+      .i_op_kind    (so_op_kind),
+      .i_op_index   (so_op_index),
+      .i_op_write_a (so_op_write_a),
+      .i_op_write_b (so_op_write_b),
+      .i_op_gen     (so_op_gen),
+      .i_op_slot    (so_op_slot),
+      .i_op_vis     (so_op_vis),
+      .i_op_inject  (so_op_inject),
+      .i_cancel     (so_cancel),
+      .i_upset      (so_upset),
+      .i_upset_entry(so_upset_entry),
+      .i_upset_part (so_upset_part),
+      .i_upset_bit  (so_upset_bit),
+      .i_watch      (so_watch)
+  );
+
+  // Action table under scrubs, host writes, lookups and upsets of the RAM
+  // stand-in, which draws its own upsets
+  localparam int unsigned ACTION_ADDR_W = $clog2(ACTIONS);
+
+  logic                     sa_rst_n;
+  logic                     sa_lk_read;
+  logic [ACTION_ADDR_W-1:0] sa_lk_index;
+  logic                     sa_op_valid;
+  logic [              1:0] sa_op_kind;
+  logic [ACTION_ADDR_W-1:0] sa_op_index;
+  logic [     ACTION_W-1:0] sa_op_data;
+  logic [              1:0] sa_op_inject;
+  logic                     sa_cancel;
+  logic [ACTION_ADDR_W-1:0] sa_watch;
+
+  cla_scrub_action_fv u_scrub_action (
+      .i_clk      (clk),
+      .i_rst_n    (sa_rst_n),
+      .i_lk_read  (sa_lk_read),
+      .i_lk_index (sa_lk_index),
+      .i_op_valid (sa_op_valid),
+      .i_op_kind  (sa_op_kind),
+      .i_op_index (sa_op_index),
+      .i_op_data  (sa_op_data),
+      .i_op_inject(sa_op_inject),
+      .i_cancel   (sa_cancel),
+      .i_watch    (sa_watch)
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -327,6 +402,49 @@ module cla_fv_tb;
     or_second_action = ACTION_IDX_W'($urandom);
   endtask
 
+  // Injected flips now and then, and a double one rarely
+  function automatic logic [1:0] inject_draw();
+    if (chance(2)) return 2'd2;
+    if (chance(8)) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  task automatic drive_scrub_ovf();
+    so_rst_n       = ($urandom % 5000) != 0;
+    so_valid       = chance(offer_percent);
+    so_gen         = chance(50);
+    so_key         = KEY_W'({$urandom, $urandom});
+    so_op_valid    = chance(40);
+    so_op_kind     = 2'($urandom);
+    so_op_index    = 1'($urandom);
+    so_op_write_a  = chance(60);
+    so_op_write_b  = chance(50);
+    so_op_gen      = chance(50);
+    so_op_slot     = SLOT_W'({$urandom, $urandom, $urandom, $urandom});
+    so_op_vis      = chance(50);
+    so_op_inject   = inject_draw();
+    so_cancel      = chance(20);
+    so_upset       = chance(3);
+    so_upset_entry = 1'($urandom);
+    so_upset_part  = 2'($urandom);
+    so_upset_bit   = 8'($urandom % 140);
+    so_watch       = 1'($urandom);
+  endtask
+
+  // Lookups come in phases, so that write-backs wait behind them
+  task automatic drive_scrub_action();
+    sa_rst_n     = ($urandom % 5000) != 0;
+    sa_lk_read   = chance(offer_percent);
+    sa_lk_index  = ACTION_ADDR_W'($urandom);
+    sa_op_valid  = chance(40);
+    sa_op_kind   = 2'($urandom);
+    sa_op_index  = ACTION_ADDR_W'($urandom);
+    sa_op_data   = {$urandom, $urandom};
+    sa_op_inject = inject_draw();
+    sa_cancel    = chance(20);
+    sa_watch     = ACTION_ADDR_W'($urandom);
+  endtask
+
   // Events that show the properties were exercised
   int unsigned writes_sent;
   int unsigned writes_pergen;
@@ -343,6 +461,17 @@ module cla_fv_tb;
   int unsigned order_compares;
   int unsigned order_rule_decided;
   int unsigned order_equal;
+  int unsigned ovf_host_writes;
+  int unsigned ovf_write_backs;
+  int unsigned ovf_reads;
+  int unsigned ovf_upsets;
+  int unsigned ovf_cancels;
+  int unsigned action_host_writes;
+  int unsigned action_write_backs;
+  int unsigned action_lookups;
+  int unsigned action_reads;
+  int unsigned action_upsets;
+  int unsigned action_cancels;
 
   always @(posedge clk) begin
     if (u_interlock.rst_n && u_interlock.write_sent) writes_sent++;
@@ -367,6 +496,19 @@ module cla_fv_tb;
         order_rule_decided++;
       if (or_first_prio == or_second_prio && or_first_rule_id == or_second_rule_id) order_equal++;
     end
+    if (u_scrub_ovf.rst_n && u_scrub_ovf.write_host != '0) ovf_host_writes++;
+    if (u_scrub_ovf.rst_n && u_scrub_ovf.write_scrub != '0) ovf_write_backs++;
+    if (u_scrub_ovf.rst_n && u_scrub_ovf.ret_watch && u_scrub_ovf.good == '1) ovf_reads++;
+    if (u_scrub_ovf.rst_n && u_scrub_ovf.upset) ovf_upsets++;
+    if (u_scrub_ovf.rst_n && u_scrub_ovf.ret_valid && u_scrub_ovf.ret.cancelled) ovf_cancels++;
+    if (u_scrub_action.rst_n && u_scrub_action.write_host) action_host_writes++;
+    if (u_scrub_action.rst_n && u_scrub_action.write_scrub) action_write_backs++;
+    if (u_scrub_action.rst_n && u_scrub_action.lk_watch_r[1] && u_scrub_action.lk_good_r[1])
+      action_lookups++;
+    if (u_scrub_action.rst_n && u_scrub_action.ret_watch && u_scrub_action.good) action_reads++;
+    if (u_scrub_action.rst_n && u_scrub_action.upset_watch) action_upsets++;
+    if (u_scrub_action.rst_n && u_scrub_action.ret_valid && u_scrub_action.ret.cancelled)
+      action_cancels++;
   end
 
   initial begin
@@ -380,6 +522,10 @@ module cla_fv_tb;
     ff_rst_n      = '0;
     cp_rst_n      = 1'b0;
     hl_rst_n      = 1'b0;
+    drive_scrub_ovf();
+    drive_scrub_action();
+    so_rst_n = 1'b0;
+    sa_rst_n = 1'b0;
     foreach (order_pool[i]) order_pool[i] = PRIO_W'($urandom);
     drive_order();
     repeat (cycles) begin
@@ -397,6 +543,8 @@ module cla_fv_tb;
       drive_cpl();
       drive_halt();
       drive_order();
+      drive_scrub_ovf();
+      drive_scrub_action();
     end
 
     $display("writes %0d (per-generation %0d), scrubs %0d, commits %0d, credits out %0d",
@@ -409,10 +557,18 @@ module cla_fv_tb;
              halt_allocs, halt_restarts, halt_error_cycles);
     $display("records compared %0d, equal priority %0d, equal records %0d", order_compares,
              order_rule_decided, order_equal);
+    $display("scrub ovf: host writes %0d, write-backs %0d, reads %0d, upsets %0d, cancels %0d",
+             ovf_host_writes, ovf_write_backs, ovf_reads, ovf_upsets, ovf_cancels);
+    $display(
+        "scrub action: host writes %0d, write-backs %0d, lookups %0d, reads %0d, upsets %0d, cancels %0d",
+        action_host_writes, action_write_backs, action_lookups, action_reads, action_upsets,
+        action_cancels);
     if (writes_pergen == 0 || scrubs_sent == 0 || commits == 0 || credits_out == 0 ||
         watched_pops[0] == 0 || watched_pops[1] == 0 || cpl_retired == 0 || cpl_restarts == 0 ||
         cpl_watched == 0 || halt_allocs == 0 || halt_restarts == 0 || order_rule_decided == 0 ||
-        order_equal == 0) begin
+        order_equal == 0 || ovf_host_writes == 0 || ovf_write_backs == 0 || ovf_reads == 0 ||
+        ovf_upsets == 0 || ovf_cancels == 0 || action_host_writes == 0 || action_write_backs == 0 ||
+        action_lookups == 0 || action_reads == 0 || action_upsets == 0 || action_cancels == 0) begin
       $error("the run did not reach every property");
     end
     $finish;

@@ -1,3 +1,4 @@
++define+CLA_ACTIONS=4
 rtl/pkg/cla_match_pkg.sv
 rtl/pkg/cla_layout_min.sv
 rtl/pkg/cla_ecc_pkg.sv
@@ -9,10 +10,12 @@ rtl/common/cla_ecc_enc.sv
 rtl/common/cla_ecc_syn.sv
 rtl/common/cla_ecc_fix.sv
 rtl/common/cla_delay.sv
+formal/cla_ram_sp_upset.sv
 rtl/cla_rule_match.sv
 rtl/cla_ovf_syndrome.sv
 rtl/cla_ovf_entry.sv
 rtl/cla_ovf.sv
+rtl/cla_res_action.sv
 rtl/cla_upd_exec.sv
 rtl/cla_upd_cpl.sv
 formal/cla_interlock_fv.sv
@@ -21,4 +24,6 @@ formal/cla_fifo_fv.sv
 formal/cla_cpl_fv.sv
 formal/cla_cpl_halt_fv.sv
 formal/cla_ovf_order_fv.sv
+formal/cla_scrub_ovf_fv.sv
+formal/cla_scrub_action_fv.sv
 formal/cla_fv_tb.sv

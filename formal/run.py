@@ -21,6 +21,8 @@ PROPERTY_SETS = [
     ("cpl_entries2", "cpl.sby", "entries2"),
     ("cpl_entries4", "cpl.sby", "entries4"),
     ("interlock", "interlock.sby", None),
+    ("scrub_ovf", "scrub_ovf.sby", "bmc"),
+    ("scrub_action", "scrub_action.sby", "bmc"),
     ("credit", "credit.sby", None),
     ("fifo_depth8", "fifo.sby", "depth8"),
     ("fifo_depth5", "fifo.sby", "depth5"),
@@ -28,6 +30,8 @@ PROPERTY_SETS = [
     ("cpl_reach", "cpl.sby", "reach"),
     ("cpl_halt", "cpl.sby", "halt"),
     ("ovf_order", "ovf_order.sby", None),
+    ("scrub_ovf_race", "scrub_ovf.sby", "cover"),
+    ("scrub_action_race", "scrub_action.sby", "cover"),
 ]
 
 SIM_CYCLES = 200000
@@ -139,9 +143,10 @@ def simulate(out, driver, timeout):
     verdict, _, reason = result.read_text(encoding="utf-8").strip().partition(" ")
     if verdict != "pass":
         return False, f"{reason} (log {log})"
+    prefixes = ("writes ", "watched ", "completions ", "halt: ", "records ", "scrub ovf: ",
+                "scrub action: ")
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
-              .splitlines() if line.startswith(("writes ", "watched ", "completions ", "halt: ",
-                                                          "records "))]
+              .splitlines() if line.startswith(prefixes)]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
