@@ -10,7 +10,9 @@ the overflow bank's record compare, whose timing form must equal the plain
 one. Each proof runs the real RTL of ``cla_gen``, ``cla_fifo``,
 ``cla_upd_cpl``, ``cla_upd_exec`` or ``cla_ovf`` inside a harness of ours in
 ``formal/``, and two further sets run the whole of ``cla_top`` to a small
-bound (see `Proofs on the whole block`_). The harness drives the design from free inputs through a
+bound (see `Proofs on the whole block`_). The scrub sets check on the
+action table and the overflow entries that a scrub write-back never undoes
+a host write (see `Scrub and host write`_). The harness drives the design from free inputs through a
 small legal environment, so a proof holds for every input sequence that
 environment allows, resets at any time included. ``make formal`` runs every
 property set and prints one ``PASS`` or ``FAIL`` line per set. A proof that
@@ -38,64 +40,79 @@ engine's own size) and a completion ring of 2 to 7 slots, and ``cpl_halt``
 takes ``cla_upd_exec`` and ``cla_upd_cpl`` together with 4 kept completions
 and a ring of 5 slots.
 
-=================  ======================================  ==================  ==============
-Set                Properties                              Engine              Result
-=================  ======================================  ==================  ==============
-``interlock``      No table write is dispatched while a    ``abc pdr``         Proved, 386 s
-                   lookup of the other generation is in
-                   flight. No write of generation ``g``
-                   storage is dispatched while a lookup
-                   of ``g`` is in flight. Dispatched
-                   scrubs carry no write. ``LIVE[g]``
-                   equals the lookups of ``g`` in flight.
-                   Also every ``FORMAL`` property of
-                   ``cla_gen`` itself.
-``credit``         No result finds the FIFO full. Credits  k-induction,        Proved, 43 s
-                   plus keys in the search plus FIFO       depth 4 (yices)
-                   words always equal the FIFO depth.
-``fifo_depth4``    Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 6 s
-                   order, each once. The count matches
-                   the handshakes, the output is valid
-                   whenever a word is held, and the input
-                   is ready whenever there is room.
-``fifo_depth5``    As above, at a depth that is not a      ``abc pdr``         Proved, 6 s
-                   power of two
-``fifo_depth8``    As above                                ``abc pdr``         Proved, 17 s
-``cpl_entries2``   Completions are written to the ring     bounded, 14         Passed, 36 s
-                   slots in reservation order, each with   cycles (``abc
-                   its own descriptor index, and after a   bmc3``)
-                   restart again from the oldest kept
-                   one. Write responses acknowledge them
-                   in order. ``CPL_PROD`` moves past a
-                   descriptor only after an OKAY
-                   response to its completion, once.
-                   No more than ``ENTRIES`` are held,
-                   bursts never overlap, a due
-                   completion starts within two idle
-                   cycles, and no reservation is made
-                   in the cycle of a restart (against a
-                   model of the executor's halt, which
-                   ``cpl_halt`` proves on
-                   ``cla_upd_exec``).
-``cpl_entries4``   As above, with 4 kept completions       bounded, 13         Passed, 32 s
-                                                           cycles (``abc
-                                                           bmc3``)
-``cpl_reach``      A completion rewritten after a write    cover (yices)       Reached, 8 s
-                   error and a restart retires within 14
-                   cycles, so the bounded sets reach that
-                   case
-``cpl_halt``       While ``cla_upd_cpl`` holds a write     k-induction         Proved, 98 s
-                   error, ``cla_upd_exec`` is halted and   (yices), base
-                   reserves no completion, so none is      case 16 cycles
-                   reserved in the cycle of a restart
-``ovf_order``      The overflow bank's record compare      k-induction,        Proved, 18 s
-                   (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
-                   ``cla_ovf``) equals the plain compare
-                   of ``{!hit, prio, rule_id}`` for every
-                   pair of records, the first record
-                   winning a tie. The simulation runs
-                   the same compare on random records.
-=================  ======================================  ==================  ==============
+======================  ======================================  ==================  ==============
+Set                     Properties                              Engine              Result
+======================  ======================================  ==================  ==============
+``interlock``           No table write is dispatched while a    ``abc pdr``         Proved, 386 s
+                        lookup of the other generation is in
+                        flight. No write of generation ``g``
+                        storage is dispatched while a lookup
+                        of ``g`` is in flight. Dispatched
+                        scrubs carry no write. ``LIVE[g]``
+                        equals the lookups of ``g`` in flight.
+                        Also every ``FORMAL`` property of
+                        ``cla_gen`` itself.
+``credit``              No result finds the FIFO full. Credits  k-induction,        Proved, 43 s
+                        plus keys in the search plus FIFO       depth 4 (yices)
+                        words always equal the FIFO depth.
+``fifo_depth4``         Words leave ``cla_fifo`` in push        ``abc pdr``         Proved, 6 s
+                        order, each once. The count matches
+                        the handshakes, the output is valid
+                        whenever a word is held, and the input
+                        is ready whenever there is room.
+``fifo_depth5``         As above, at a depth that is not a      ``abc pdr``         Proved, 6 s
+                        power of two
+``fifo_depth8``         As above                                ``abc pdr``         Proved, 17 s
+``cpl_entries2``        Completions are written to the ring     bounded, 14         Passed, 36 s
+                        slots in reservation order, each with   cycles (``abc
+                        its own descriptor index, and after a   bmc3``)
+                        restart again from the oldest kept
+                        one. Write responses acknowledge them
+                        in order. ``CPL_PROD`` moves past a
+                        descriptor only after an OKAY
+                        response to its completion, once.
+                        No more than ``ENTRIES`` are held,
+                        bursts never overlap, a due
+                        completion starts within two idle
+                        cycles, and no reservation is made
+                        in the cycle of a restart (against a
+                        model of the executor's halt, which
+                        ``cpl_halt`` proves on
+                        ``cla_upd_exec``).
+``cpl_entries4``        As above, with 4 kept completions       bounded, 13         Passed, 32 s
+                                                                cycles (``abc
+                                                                bmc3``)
+``cpl_reach``           A completion rewritten after a write    cover (yices)       Reached, 8 s
+                        error and a restart retires within 14
+                        cycles, so the bounded sets reach that
+                        case
+``cpl_halt``            While ``cla_upd_cpl`` holds a write     k-induction         Proved, 98 s
+                        error, ``cla_upd_exec`` is halted and   (yices), base
+                        reserves no completion, so none is      case 16 cycles
+                        reserved in the cycle of a restart
+``ovf_order``           The overflow bank's record compare      k-induction,        Proved, 18 s
+                        (``first_wins`` and ``best_of_2`` of    depth 1 (yices)
+                        ``cla_ovf``) equals the plain compare
+                        of ``{!hit, prio, rule_id}`` for every
+                        pair of records, the first record
+                        winning a tie. The simulation runs
+                        the same compare on random records.
+``scrub_ovf``           On the overflow entries, a host write   bounded, 9 cycles   Passed, 302 s
+                        lands its own data, and nothing but a   (``abc bmc3``)
+                        scrub of the same entry writes it
+                        back, with only the correction of
+                        what it read. The stored word, the
+                        corrected copy, the compare fields,
+                        readbacks and scrub reads all give
+                        the last host write.
+``scrub_action``        The same on the action table, read      bounded, 13 cycles  Passed, 91 s 
+                        by lookups, readbacks and scrubs        (``abc bmc3``)
+``scrub_ovf_race``      The bound of ``scrub_ovf`` reaches a    cover (yices)       Reached, 13 s
+                        write-back of the watched entry while
+                        a host write to it waits (step 7)
+``scrub_action_race``   The same for ``scrub_action`` (step     cover (yices)       Reached, 5 s
+                        10)
+======================  ======================================  ==================  ==============
 
 The times are those of one ``make formal`` run with ``JOBS=2`` on six
 cores of an eight-core machine under a load average of 21 to 23, which took
@@ -113,15 +130,27 @@ proved by hand at depth 16 in about three minutes, which is too long for
 every run, and at depth 64 the proof had no answer after about five minutes,
 so it was stopped.
 
-The simulation of the SVA forms passed with 11,143 writes (7,473 of them to
-per-generation storage), 37,984 scrubs, 4,944 commits, 43,399 cycles with
-no credit left, 2,832 and 1,403 watched words leaving the FIFOs of depth 5
-and 128, and 18,470 completions retired across 673 restarts, with 953
-completions of a watched descriptor written. In the halt harness the
-executor reserved 13,454 completions and the unit took 470 restarts after a
-write error, and 144,518 pairs of hit records were compared, 48,160 of them
-with equal priorities and different rule ids and 20,400 equal in both. The
-run fails when any of these counts is zero.
+The four scrub rows come from a later run of ``make formal`` with
+``JOBS=2`` under a load average of 24 to 33, which took about nine minutes,
+the ``interlock`` set taking 459 seconds of it. In that run the scrub sets
+used 69, 29, 5 and 1 seconds of processor time, which is what they take on
+a core of their own. Every other set passed too.
+
+The simulation of the SVA forms in that run took 8 seconds and passed with
+13,158 writes (8,719 of them to per-generation storage), 37,455 scrubs,
+5,816 commits, 34,594 cycles with no credit left, 3,042 and 1,978 watched
+words leaving the FIFOs of depth 5 and 128, and 23,153 completions retired
+across 819 restarts, with 1,101 completions of a watched descriptor
+written. In the halt harness the executor reserved 14,625 completions and
+the unit took 515 restarts after a write error, and 144,416 pairs of hit
+records were compared, 48,129 of them with equal priorities and different
+rule ids and 20,449 equal in both. The overflow harness saw 4,734 host
+writes and 721 write-backs of its watched entry, 11,898 readbacks and scrub
+reads of it checked, 1,256 upsets and 3,930 cancelled scrubs. The action
+harness saw 1,685 host writes and 315 write-backs of its watched word,
+23,599 lookups and 4,309 readbacks and scrub reads of it checked, 433
+upsets of it and 2,598 cancelled scrubs. The run fails when any of these
+counts is zero.
 
 What each proof covers
 ----------------------
@@ -222,6 +251,115 @@ and the credits keep the FIFO from dropping a result. The search pipelines
 themselves (``cla_tree``, ``cla_bkt``, ``cla_res``) are in the top-level
 proofs below only to a small bound. That their latency is fixed and equal for
 every key is checked by the testbench's scoreboard and the latency test.
+
+Scrub and host write
+--------------------
+
+The ``scrub_action`` and ``scrub_ovf`` sets check the scrubber's rule on the
+action table (``cla_res_action``) and the overflow entries (``cla_ovf`` with
+``cla_ovf_entry``): a scrub write-back must never undo a host write. A break
+of that rule would look like the old ``ecc_scrub_race`` finding, an older
+action record returned after a newer one was written. The harness watches
+one word A, chosen by a free input at reset, and keeps a shadow of it: the
+data of the last host write that landed on A, or zero after the memory
+clear. Beside it the harness counts the flipped bits that A holds since that
+write, injected ones included. While A holds at most one, it checks that:
+
+* every host write of A lands its own data (with its injected flips) before
+  the unit returns it, and nothing writes A but such a write, the memory
+  clear and the write-back of a scrub of A;
+* a scrub writes back only the shadow's word with clean check bits, only
+  after it read A holding at most one flip, and never after a host write of
+  A that landed after its read;
+* every read of A gives the shadow's data without the uncorrectable flag:
+  lookups two cycles after their read, readbacks and the returns of scrubs.
+  On the overflow bank the harness also decodes the stored word, and checks
+  the entry's corrected copy and the priority, rule id and action that the
+  compare registers from it.
+
+A word with two flips must not be written back, which the second rule
+covers. Note that a unit holds one operation at a time, so the last part of
+the second rule cannot fail on its own. A write-back that comes late shows
+instead as a write of A outside its scrub, which the first rule catches.
+
+The environment follows the units' own input assertions and the way
+``cla_gen`` drives them. The unit holds one operation from the cycle it
+takes it to its return: a host write, a readback or a scrub of an index in
+range. Host writes carry free data and may inject a single or a double
+flip. A cancel reaches only a scrub after the cycle it was taken, once,
+up to its return. Lookups may read in any cycle after the memory clear,
+which holds off the action table's accesses, and resets come at any time.
+
+In the proofs the written data is built from four free bits, bit i of a
+word taking free bit i mod 4. Every stored bit still takes both values, and
+the SECDED parity of a word then has only a few free terms. With all 116
+bits of a slot free, a step of the overflow proof took about three times as
+long. The simulation writes free data of full width.
+
+**Action table.** ``cla_res_action`` reads its RAM through
+``formal/cla_ram_sp_upset.sv``, a stand-in for ``cla_ram_sp`` that holds
+``ACTIONS`` words. The proof builds with ``CLA_ACTIONS = 4``, so the memory
+clear takes four cycles, while the index widths stay at full size. The
+stand-in has the read timing of the fakeram macros of the full-size builds:
+read data on the next cycle, held until the next read, and a write to the
+word just read leaves ``o_rdata`` alone. The flop form of ``cla_ram_sp``
+shows such a write on ``o_rdata``, and that is the one timing difference
+from the small builds. A free upset flips one bit of one word in any cycle,
+and a word takes a second upset only after a write. The harness adds that
+A takes no upset while it holds an injected flip. The shadow follows the
+RAM's write pins.
+
+**Overflow entries.** The entries are flops, and the design's inject path
+flips only bits 0 and 1, and only with a host write, so we use a path that
+exists only in the proof. The script cuts every entry's storage flops
+(``slot_word_r`` and both ``vis_word_r``), and the harness rebuilds them
+from the bank's own write enables and write bus, puts a free single-bit
+upset on top and assumes that the cut flops hold the rebuilt word. An upset
+may hit any bit of the slot word or of either visibility word of any entry,
+one per word between writes, injected flips counted. Upsets of anything
+but the storage flops (the corrected copies, the access register and the
+compare pipeline) are left out. The RTL itself is unchanged.
+
+Both sets are bounded. With free upsets each step took two to five times
+as long as the one before, with ``abc bmc3``, ``smtbmc`` on yices,
+boolector and bitwuzla, and ``btor btormc`` alike, and an early run of
+``abc pdr`` on the overflow bank was still at its fifth frame after 140
+seconds. Without upsets the overflow bank reached 12 cycles in 15 seconds,
+so the cost lies in the correction of a flipped word in every unrolled
+decoder. An unbounded proof would need helper invariants that tie the
+access registers, the read registers and the corrected copies to the
+shadow, which we have not written. We took the largest depths that stay
+within about two minutes on one core: ``scrub_ovf`` used 69 seconds of
+processor time and ``scrub_action`` 29. The last step of each took two to
+three times as long as the one before, so one more cycle would likely pass
+that limit.
+
+The bounds hold this much:
+
+=================  =========  =================================================
+Set                Depth      What fits after the memory clear
+=================  =========  =================================================
+``scrub_ovf``      9 cycles   The clear ends in cycle 2, and a scrub with its
+                              write-back takes five cycles from its load.
+``scrub_action``   13 cycles  The clear ends in cycle 4, and a scrub with its
+                              write-back takes six cycles from its load when
+                              no lookup holds it off.
+=================  =========  =================================================
+
+The covers ``scrub_ovf_race`` and ``scrub_action_race`` show that each bound
+reaches a write-back of A in a cycle in which a host write of A is offered
+and waits because the unit is busy, at steps 7 and 10. That is the race of
+the old finding, as far as one unit can see it.
+
+The SVA forms run in ``cla_fv_tb``. There the action table's stand-in draws
+its own upsets, 10 in a thousand cycles, and the overflow harness flips the
+real flop between two edges with a ``force`` and ``release``. It flips slot
+words only, because the entry's own ``a_vis_own_write`` takes any change of
+a visibility word without a write for a fault. The simulation also checks
+that the rebuilt words equal the real flops (``a_model``). The stand-in may
+put an upset on a word that holds an injected double flip, and three flips
+can pass for one, so the harness leaves such a word unchecked until the
+next host write.
 
 Proofs on the whole block
 -------------------------
@@ -339,7 +477,8 @@ Not proved at the top level:
   result FIFO, with the credits run out, and across a drain of a generation;
 * the command engine, whose tag check the free operations assume, and the
   profile extractor;
-* that scrub write-backs carry the word they read, since read data is free;
+* that scrub write-backs carry the word they read, since read data is free
+  (the scrub sets check it on single units, see `Scrub and host write`_);
 * any other build. The checker reads the units' registers by hierarchical
   name, so a renamed register breaks the harness build.
 
@@ -412,9 +551,26 @@ properties can fail:
        equal term of its prefix step
      - ``f_first_wins`` and ``f_best`` fail in
        ``ovf_order``
+   * - ``cla_res_action`` writes back the
+       word it read without its correction
+     - ``f_scrub_word`` fails in
+       ``scrub_action`` at step 10
+   * - ``cla_res_action`` applies an access
+       in a cycle with a lookup read
+     - ``f_host_landed`` fails in
+       ``scrub_action`` at step 8
+   * - ``cla_ovf`` writes back the slot word
+       it read without its correction
+     - ``f_scrub_slot`` fails in
+       ``scrub_ovf`` at step 7
+   * - ``cla_ovf`` writes a corrected slot
+       back to every entry, not only the
+       one selected
+     - ``f_write_owned`` fails in
+       ``scrub_ovf`` at step 7
 
 The first, fourth, fifth, seventh and eighth faults also make the
-simulation of the SVA forms fail. Both ``cla_upd_cpl`` faults need four kept completions, since with two
+simulation of the SVA forms fail, and so do the last four. Both ``cla_upd_cpl`` faults need four kept completions, since with two
 the pointers are one bit wide and a step back is the same as a step forward.
 
 The top-level sets were run the same way, at the depth given:
