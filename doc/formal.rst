@@ -322,11 +322,11 @@ compare pipeline) are left out. The RTL itself is unchanged.
 
 Both sets are bounded. With free upsets each step took two to five times
 as long as the one before, with ``abc bmc3``, ``smtbmc`` on yices,
-boolector and bitwuzla, and ``btor btormc`` alike, and an early run of
-``abc pdr`` on the overflow bank was still at its fifth frame after 140
-seconds. Without upsets the overflow bank reached 12 cycles in 15 seconds,
-so the cost lies in the correction of a flipped word in every unrolled
-decoder. An unbounded proof would need helper invariants that tie the
+boolector and bitwuzla, and ``btor btormc`` alike. An early run of ``abc
+pdr`` on the overflow bank was still at its fifth frame after 140 seconds,
+and on the action table it had no answer after seven minutes. Without upsets, and with one free bit of data, the overflow bank
+reached 12 cycles in 15 seconds, so the cost lies in the correction of a
+flipped word in every unrolled decoder. An unbounded proof would need helper invariants that tie the
 access registers, the read registers and the corrected copies to the
 shadow, which we have not written. We took the largest depths that stay
 within about two minutes on one core: ``scrub_ovf`` used 69 seconds of
