@@ -320,19 +320,19 @@ one per word between writes, injected flips counted. Upsets of anything
 but the storage flops (the corrected copies, the access register and the
 compare pipeline) are left out. The RTL itself is unchanged.
 
-Both sets are bounded. With free upsets each step took two to five times
-as long as the one before, with ``abc bmc3``, ``smtbmc`` on yices,
-boolector and bitwuzla, and ``btor btormc`` alike. An early run of ``abc
-pdr`` on the overflow bank was still at its fifth frame after 140 seconds,
-and on the action table it had no answer after seven minutes. Without upsets, and with one free bit of data, the overflow bank
-reached 12 cycles in 15 seconds, so the cost lies in the correction of a
-flipped word in every unrolled decoder. An unbounded proof would need helper invariants that tie the
-access registers, the read registers and the corrected copies to the
-shadow, which we have not written. We took the largest depths that stay
-within about two minutes on one core: ``scrub_ovf`` used 69 seconds of
-processor time and ``scrub_action`` 29. The last step of each took two to
-three times as long as the one before, so one more cycle would likely pass
-that limit.
+Both sets are bounded. With free upsets each step took two to five times as
+long as the one before, with ``abc bmc3``, ``smtbmc`` on yices, boolector
+and bitwuzla, and ``btor btormc`` alike. An early run of ``abc pdr`` on the
+overflow bank was still at its fifth frame after 140 seconds, and on the
+action table it had no answer after seven minutes. Without upsets, and with
+one free bit of data, the overflow bank reached 12 cycles in 15 seconds, so
+the cost lies in the correction of a flipped word in every unrolled decoder.
+An unbounded proof would need helper invariants that tie the access
+registers, the read registers and the corrected copies to the shadow, which
+we have not written. We took the largest depths that stay within about two
+minutes on one core: ``scrub_ovf`` used 69 seconds of processor time and
+``scrub_action`` 29. The last step of each took two to three times as long
+as the one before, so one more cycle would likely pass that limit.
 
 The bounds hold this much:
 
