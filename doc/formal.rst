@@ -332,7 +332,10 @@ registers, the read registers and the corrected copies to the shadow, which
 we have not written. We took the largest depths that stay within about two
 minutes on one core: ``scrub_ovf`` used 69 seconds of processor time and
 ``scrub_action`` 29. The last step of each took two to three times as long
-as the one before, so one more cycle would likely pass that limit.
+as the one before, so one more cycle would likely pass that limit. Once, by
+hand, the overflow set also passed at 12 cycles in 18 minutes of processor
+time, and the action set found no failure in 16 cycles before a limit of 40
+minutes stopped it in the 17th.
 
 The bounds hold this much:
 
