@@ -11,10 +11,12 @@ rtl/common/cla_ecc_enc.sv
 rtl/common/cla_ecc_syn.sv
 rtl/common/cla_ecc_fix.sv
 rtl/common/cla_delay.sv
+formal/cla_ram_sp_upset.sv
 rtl/cla_rule_match.sv
 rtl/cla_ovf_syndrome.sv
 rtl/cla_ovf_entry.sv
 rtl/cla_ovf.sv
+rtl/cla_res_action.sv
 rtl/cla_upd_exec.sv
 rtl/cla_upd_cpl.sv
 formal/cla_ram_sp_upset.sv
@@ -35,4 +37,6 @@ formal/cla_cpl_fv.sv
 formal/cla_cpl_halt_fv.sv
 formal/cla_ovf_order_fv.sv
 formal/cla_scrub_ctr_fv.sv
+formal/cla_scrub_ovf_fv.sv
+formal/cla_scrub_action_fv.sv
 formal/cla_fv_tb.sv

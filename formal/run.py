@@ -22,6 +22,8 @@ PROPERTY_SETS = [
     ("cpl_entries4", "cpl.sby", "entries4"),
     ("interlock", "interlock.sby", None),
     ("scrub_ctr", "scrub_ctr.sby", "bounded"),
+    ("scrub_ovf", "scrub_ovf.sby", "bmc"),
+    ("scrub_action", "scrub_action.sby", "bmc"),
     ("credit", "credit.sby", None),
     ("fifo_depth8", "fifo.sby", "depth8"),
     ("fifo_depth5", "fifo.sby", "depth5"),
@@ -36,6 +38,8 @@ PROPERTY_SETS = [
     ("scrub_tree_race", "scrub_tree.sby", "race"),
     ("scrub_bkt_race", "scrub_bkt.sby", "race"),
     ("scrub_ctr_cov", "scrub_ctr.sby", "reach"),
+    ("scrub_ovf_race", "scrub_ovf.sby", "cover"),
+    ("scrub_action_race", "scrub_action.sby", "cover"),
 ]
 
 SIM_CYCLES = 200000
@@ -148,9 +152,10 @@ def simulate(out, driver, timeout):
     verdict, _, reason = result.read_text(encoding="utf-8").strip().partition(" ")
     if verdict != "pass":
         return False, f"{reason} (log {log})"
+    prefixes = ("writes ", "watched ", "completions ", "halt: ", "records ", "scrub ",
+                "counters: ")
     counts = [line.strip() for line in log.read_text(encoding="utf-8", errors="replace")
-              .splitlines() if line.startswith(("writes ", "watched ", "completions ", "halt: ",
-                                                          "records ", "scrub ", "counters: "))]
+              .splitlines() if line.startswith(prefixes)]
     return True, f"{SIM_CYCLES} cycles; " + "; ".join(counts)
 
 
