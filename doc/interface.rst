@@ -670,7 +670,11 @@ it, ``INT_STATUS.HALT`` is raised and the ring halts.
 On every halt the engine discards the descriptors it has fetched but not
 executed. ``STATUS.HALT_CODE`` keeps the first cause until the ``RESUME``
 that restarts the ring clears it; a later error during the halt is still
-logged. ``CMD_CONS`` then holds the index of the first descriptor not
+logged. This includes an AXI error on a descriptor fetch that the halt
+discarded, while the ring is halted, within the rule that only the first
+AXI error of a halt is logged. An error on a discarded fetch that arrives
+after the ``RESUME``, or on a fetch discarded by clearing ``RING_EN``
+without a halt, is not logged, because the descriptor is fetched again. ``CMD_CONS`` then holds the index of the first descriptor not
 executed: the failed one for a descriptor error or a fetch error. The host
 restarts the ring by optionally writing ``CMD_CONS`` (writable only while
 halted or while ``RING_EN`` is clear) and then writing ``CTRL.RESUME``. The
@@ -784,9 +788,11 @@ cycle of the clear still counts. The exact cycles of the lookup, hit and miss
 counts are given in `Event counts`_. ``BUSY`` is set while
 work is held anywhere in the engine or the ring runs with ``CMD_CONS`` not
 equal to ``CMD_PROD``. After a halt, ``BUSY`` stays set only while
-completion or readback writes wait for their responses or descriptor fetches
-already issued are still returning, so a ``STATUS`` read that shows
-``HALTED`` with none of these outstanding shows ``BUSY`` clear.
+completion or readback writes wait for their responses, descriptor fetches
+already issued are still returning, or a ``COMMIT`` already handed to the
+tables has not completed, so a ``STATUS`` read that shows ``HALTED`` with
+none of these outstanding shows ``BUSY`` clear. Kept completions alone do
+not hold ``BUSY``.
 ``SAVED_CPL`` reads zero while no completion is kept.
 ``INT_STATUS.LOG`` is set whenever an entry enters the error log.
 ``ECC_CORR_T`` and ``ECC_UNCORR_T`` count every report of a word, whether a
