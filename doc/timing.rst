@@ -62,83 +62,101 @@ ideal-clock slack passed.
 Results
 -------
 
-The figures below are from ``make synth`` on the default build with the RTL
-after attempt 2 of the access paths below. The release RTL has since had
-the bank, bucket unit and RAM wrapper changes of `Largest builds`_, and its
-own run is given at the end of that section (+46.9 ps with ideal clocks,
-+22 ps by the layout estimate). The latest runs, with the correction stage
-of the overflow bank, are under `Overflow bank correction`_ (+82.7 ps with
-ideal clocks and +50 ps by the layout estimate on the default build).
+The release RTL was synthesized on three builds: the default build
+(``make synth``) and the two builds that hold the paths of the largest
+build, described under `Largest builds`_. Build 1 is ``make synth
+PROFILE=ipv6 NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 OVF_ENTRIES=512``
+and build 2 is ``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4
+BUCKET_STAGES=2 OVF_ENTRIES=512``. The three ran side by side with
+``JOBS=2`` on a machine that also ran our simulations.
 
-=========================================  ====================
-Figure                                     Value
-=========================================  ====================
-Cells                                      1,146,825
-Registers                                  195,334
-Area                                       1,093,707 um\ :sup:`2`
-Worst setup slack, layout estimate         +8 ps
-Worst setup slack, ideal clock             +68.7 ps
-Total negative slack, ideal clock          0 ps
-Failing endpoints, ideal clock             0
-=========================================  ====================
+=========================================  ===========  ===========  ===========
+Figure                                     Default      Build 1      Build 2
+=========================================  ===========  ===========  ===========
+Cells                                      1,360,977    3,633,498    1,391,467
+Registers                                  253,509      611,160      281,784
+Area (um\ :sup:`2`)                        1,119,492    1,704,402    1,090,327
+Worst setup slack, layout estimate         +42 ps       +22 ps       +3 ps
+Worst setup slack, ideal clock             +40.4 ps     +99.6 ps     -11.6 ps
+Failing endpoints, ideal clock             0            0            2
+=========================================  ===========  ===========  ===========
 
-Both figures meet the clock. The worst path with ideal clocks runs from the
-``i_res_tready`` port into the count of the result FIFO. The run took
-37 minutes of wall time and 954 s of processor time with 4 threads, on a
-machine loaded by other jobs, with a peak of 4.0 GB. The run on the RTL
-before the access-path changes, on a less loaded machine, took 19 minutes of
-wall time and 842 s of processor time. Mostly one thread works, so
-``make synth`` needs well over five minutes on two cores.
+The default build and build 1 meet the clock by both figures. Build 2
+meets it by the layout estimate and misses it with ideal clocks by
+11.6 ps at two endpoints, ``child_low_r[22]`` and ``child_carry_r[7]`` of
+level 0 of tree 0. That path is cycle 2 of a tree level (correction, child
+count and the low part of the child address add), which had between
++117 ps and +146 ps on build 2 in every earlier run, and its RTL did not
+change. ``make synth`` therefore fails on build 2, and the README lists the
+miss.
 
 The worst slack of each register group, with ideal clocks:
 
-=========================================  =========  ============================================================
-Group                                      Slack      Worst path
-=========================================  =========  ============================================================
-Tree level, cycle 1 (read, syndrome)       +87.7 ps   level 9 base RAM read to ``sum_leaf_low_r``
-Tree level, cycle 2 (correct, count, add)  +96.9 ps   level 11 to ``child_low_r``
-Tree level, cycle 3 (child select)         +108.3 ps  to the address of level 11's base RAM
-Tree leaf                                  +418.2 ps  leaf RAM read row to ``leaf_syndrome_r``
-Tree access register                       +153.6 ps  to ``acc_writeback_r``
-Bucket stage, cycle 1 (read, syndrome)     +259.9 ps  macro read row to ``syndrome_r``
-Bucket stage, cycle 2 (correct, compare)   +407.2 ps  ``syndrome_r`` to the range compare registers
-Bucket stage, cycle 3 (match, merge)       +99.2 ps   to ``best_r`` of stage 4
-Bucket unit, other                         +99.2 ps   to ``best_r`` of stage 4
-Command engine, fetch address add          +190.2 ps  to ``ar_addr_r``
-Command engine, completion address adds    +357.8 ps  to ``aw_addr_r``
-Command engine, readback page              +617.3 ps  to ``entry_page_next_r``
-Command engine, any                        +72.0 ps   ``hdr_r`` to the executor's page sum
-Key extractor                              +666.0 ps  to ``window_r``
-Generation unit                            +411.9 ps  to ``queue_r``
-Resolver                                   +68.7 ps   ``i_res_tready`` to the result FIFO count
-Overflow bank                              +214.9 ps  to ``best_r`` of a compare node
-Counters                                   +200.3 ps  to ``sum_packet_hi_up_r``
-Scrubber                                   +175.8 ps  to ``word_r``
-Register block                             +179.6 ps  to ``hit_count_r``
-=========================================  =========  ============================================================
+=========================================  =========  =========  =========
+Group                                      Default    Build 1    Build 2
+=========================================  =========  =========  =========
+Tree level, cycle 1 (read, syndrome)       +94.7 ps   +208.0 ps  +139.4 ps
+Tree level, cycle 2 (correct, count, add)  +40.4 ps   +99.6 ps   -11.6 ps
+Tree level, cycle 3 (child select)         +238.8 ps  +102.8 ps  +209.9 ps
+Tree leaf                                  +534.4 ps  +588.6 ps  +496.1 ps
+Tree access register                       +352.2 ps  +336.4 ps  +314.3 ps
+Bucket stage, cycle 1 (read, syndrome)     +204.2 ps  +363.2 ps  +316.7 ps
+Bucket stage, cycle 2 (correct, compare)   +358.2 ps  +455.2 ps  +396.3 ps
+Bucket stage, cycle 3 (match, merge)       +177.2 ps  +176.6 ps  +327.0 ps
+Bucket unit, other                         +177.2 ps  +176.6 ps  +218.3 ps
+Command engine, fetch address add          +310.2 ps  +211.2 ps  +175.1 ps
+Command engine, completion address adds    +800.7 ps  +372.0 ps  +747.1 ps
+Command engine, readback page              +664.9 ps  +527.4 ps  +694.5 ps
+Command engine, any                        +251.0 ps  +135.2 ps  +135.0 ps
+Key extractor                              +637.2 ps  +286.6 ps  +707.9 ps
+Generation unit                            +418.5 ps  +519.8 ps  +555.8 ps
+Resolver                                   +265.8 ps  +322.0 ps  +149.2 ps
+Overflow bank                              +84.0 ps   +195.0 ps  +89.4 ps
+Counters                                   +225.6 ps  +204.5 ps  +216.6 ps
+Scrubber                                   +46.4 ps   +563.1 ps  +12.0 ps
+Register block                             +127.5 ps  +144.0 ps  +171.3 ps
+=========================================  =========  =========  =========
 
-The largest corner build has not been synthesized whole. Its paths are timed
-in two smaller builds, described under `Largest builds`_. The tree changes
-made there give each of the 12 levels of the default build a node word
-register of its own. ``make synth`` on the default build after them passed:
+The paths changed by this release now have margin on every build: the
+command engine (the completion unit, `Completion unit`_) has +135 ps or more,
+the scrubber (`Scrubber pick`_) +12.0 ps on build 2, where it missed by
+239.6 ps, and the tree access register +314 ps or more after its scrub flags
+stopped waiting for the corrected flag (below). The counters of the layout
+build are under `Counter read slot`_.
 
-=========================================  ====================
-Figure                                     Value
-=========================================  ====================
-Cells                                      1,165,767
-Registers                                  201,385
-Area                                       1,096,632 um\ :sup:`2`
-Worst setup slack, layout estimate         +9 ps
-Worst setup slack, ideal clock             +71.7 ps
-Total negative slack, ideal clock          0 ps
-Failing endpoints, ideal clock             0
-=========================================  ====================
+Synthesis trades spare time for area: its log notes that the clock looks
+loose and that it gives slack back for area. The slack of a path after
+synthesis therefore depends on what else is in the block, and paths with
+ample logic margin come out a few tens of picoseconds from zero. Two runs
+of build 2 in this release differed only in the counters, the tree's access
+register and the command engine's fetch unit, and between them the
+scrubber went from -110.1 ps to +12.0 ps and cycle 2 of a tree level from
++134.5 ps to -11.6 ps. We have not tried a synthesis setting that keeps a
+margin on the ideal-clock figure.
 
-Its worst path with ideal clocks runs from ``slot_r`` of the completion unit
-to ``entry_cpl_addr_r`` (command engine, +71.7 ps). Cycle 3 of a tree level
-has +132.7 ps and the tree access register +118.7 ps. The run took
-15 minutes of wall time and 554 s of processor time with 3 threads, at a
-peak of 3.8 GB.
+Scrub report. ``cla_gen`` hands finished scrubs back to the scrubber in
+round-robin order over the units. It kept the last reported unit in
+``report_last_r`` and found the next one with two ripple chains, which came
+to about 30 gates on eight trees and missed by 56.0 ps on build 2 in a run
+with the new scrubber pick. It now keeps the units after the last report
+as a mask register (``report_after_r``) and finds the first held unit with
+a prefix OR of log depth. The order is the same. Synthesized alone at build
+2's unit count with a 1,667 ps clock, the generation unit went from
+-11.5 ps to +121.3 ps with ideal clocks, and the ``interlock`` proof and
+``make test TESTS="unit:gen*"`` passed on it.
+
+Tree access register. A scrub in the fix state of the tree's access
+register loads the flags of its write-back (``acc_write_a_r``,
+``acc_write_b_r``, ``acc_read_r``, ``acc_inject_r``, ``acc_writeback_r``)
+whether or not it writes back. Their enables no longer wait for the
+corrected flag, which comes from the read data of the level that
+``acc_stage_r`` selects. A run of the default build before this change
+missed by 22.0 ps on that path. Without a write-back the scrub returns and
+the flags are loaded again by the next operation, so nothing at the ports
+changes. ``make test TESTS="unit:tree*"``, the tree's scrub proofs of ``make
+formal`` and the top-level list of this release passed on it.
+
+Earlier runs on older RTL are kept in the sections below.
 
 Overflow bank correction
 ------------------------
