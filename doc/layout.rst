@@ -104,7 +104,7 @@ unrouted, so a finished route step means that every net was routed.
 The slack checks of ``make synth`` are printed for the reduced build but do
 not stop the layout, because the layout is judged after route. A netlist that
 synthesis did not write still stops the run. On this release's RTL both
-checks pass on the reduced build, +17.9 ps with ideal clocks and +45 ps by the
+checks pass on the reduced build, +33.1 ps with ideal clocks and +20 ps by the
 layout estimate, so ``make pnr`` prints no synthesis miss. Before the counter
 RAMs got an address and write enable per macro row, the check with ideal
 clocks missed by 731.1 ps at 448 counter macro pins, all behind
@@ -126,9 +126,9 @@ flow's estimate with its default switching activity, not from a simulation.
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
 ==================================  ===============  ===============
-Setup WNS                           +215.2 ps        +629.4 ps
+Setup WNS                           +156.7 ps        +634.2 ps
 Setup TNS                           0 ps             0 ps
-Hold WNS                            +30.6 ps         +8.2 ps
+Hold WNS                            +31.0 ps         +3.1 ps
 Hold TNS                            0 ps             0 ps
 Total power                         171 mW           189 mW
 ==================================  ===============  ===============
@@ -141,11 +141,11 @@ Total power                         171 mW           189 mW
      - Value
    * - Standard cells, taps included,
        fill cells not
-     - 159,884
+     - 155,759
    * - Macros
      - 79
    * - Core area
-     - 138,107 um\ :sup:`2`
+     - 138,348 um\ :sup:`2`
    * - Utilization (macros included)
      - 42.2 %
    * - Router DRC violations
@@ -154,20 +154,19 @@ Total power                         171 mW           189 mW
      - 0
 
 The layout met the 1,667 ps clock at both corners at the first attempt, as
-the runs on earlier RTL did. The run on the RTL before the counter macros got
-their row pins gave +176.0 ps of setup slack at WC and +22.0 ps and +9.4 ps of
-hold slack, with 155,642 cells. The run on the RTL before the overflow bank's
-correction moved into a cycle of its own gave +241.9 ps of setup slack at WC
-and +4.8 ps of hold slack at BC, and the run on the RTL before this release
-+211.2 ps and +10.3 ps.
+the runs on earlier RTL did. Before the release RTL was final, a run on the
+counter macros' row pins alone gave +215.2 ps of setup slack at WC and
++30.6 ps and +8.2 ps of hold slack, with 159,884 cells. The run on the RTL
+of the release before gave +176.0 ps of setup slack at WC and +22.0 ps and
++9.4 ps of hold slack, with 155,642 cells.
 
 Hold at the inputs needs many buffers, because the input delay of 40 ps is
 taken against the clock at the port while the clock reaches the registers
-through the clock tree. Hold repair inserted 11,260 buffers at the clock tree
-step and 5,843 more after global route, which is most of the growth in cells
-over the run before (11,897 and 3,308 there). The worst hold endpoints at the
-clock tree step were registers right behind the key port (``in_hdr_r`` of
-``cla_key``), and after global route ``ready_r`` of ``cla_gen``.
+through the clock tree. Hold repair inserted 13,687 buffers at the clock tree
+step and 4,891 more after global route. In the runs before, the worst hold
+endpoints at the clock tree step were registers right behind the key port
+(``in_hdr_r`` of ``cla_key``), and after global route ``ready_r`` of
+``cla_gen``.
 
 Equivalence
 -----------
@@ -258,12 +257,17 @@ What was run
 These were run on the reduced build, on an eight-core machine shared with
 other jobs (load average 16 to 28):
 
-* ``make pnr JOBS=2`` pinned to two cores, on this release's RTL:
-  synthesis (with no slack miss), the flow to GDS, the summary, the three
-  proofs and the gate-level run passed, and ``make pnr`` exited 0 with the
-  figures above. It took 20 minutes of wall time: 2 minutes of synthesis,
-  16 minutes of flow, 2.3 minutes of proofs and 35 s of gate-level tests.
-  The flow's steps peaked at 2.6 GB.
+* ``make pnr JOBS=2`` on this release's RTL, beside three full-size
+  synthesis runs: synthesis (+33.1 ps with ideal clocks, +20 ps by the
+  layout estimate), the flow to GDS, the summary, the three proofs and the
+  gate-level run passed, and ``make pnr`` exited 0 with the figures above,
+  in about 25 minutes of wall time.
+* ``make pnr JOBS=2`` pinned to two cores, on the counter row pins before
+  the rest of this release's RTL: every step passed, with +215.2 ps of
+  setup slack at WC and +30.6 ps and +8.2 ps of hold slack, in 20 minutes
+  of wall time, of which 2 minutes of synthesis, 16 minutes of flow,
+  2.3 minutes of proofs and 35 s of gate-level tests. The flow's steps
+  peaked at 2.6 GB.
 * ``make pnr JOBS=2`` pinned to two cores, on the RTL just before the leaf,
   action and counter units took the low index bits explicitly: every step
   passed with the same figures, in 26 minutes (the proof of the
