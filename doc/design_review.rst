@@ -61,8 +61,14 @@ listed with its last result.
        in CI), ``gen_rate``
        (unit, the same with a scrub always waiting),
        ``scrub_host_race`` (top level, a scrub and a host write to one word
-       in both orders), ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit, a
-       host write displacing a waiting scrub).
+       in both orders), ``scrub_window_sweep`` (top level, in ``make
+       release``, a host write at every offset of one scrub's window for an
+       action record and a visibility word, on the default and 20-level
+       builds) and its short form ``scrub_window_sweep_short`` (in CI),
+       ``gen_scrub_mix`` and ``gen_scrub_cancel`` (unit, a host write
+       displacing a waiting scrub), and the ``scrub_`` sets of ``make formal``
+       (a scrub write-back never undoes a host write, in every table unit,
+       bounded, see the page "Formal proofs").
    * - 4
      - SECDED correction, an 8:1 field select and a compare in one cycle take
        about 2.8 ns at the slow corner against 1.667 ns.
@@ -197,50 +203,46 @@ Runs outside CI
 The rows above name these runs, which ``.ci/run`` leaves out for their time.
 ``make release`` runs the long scrub tests and ``finding7_fifo`` on the two
 builds of row 7. ``make synth``, ``make test-full`` and ``make formal-top``
-are targets of their own and are not part of ``make release``. The release
-RTL is the one with the overflow bank's correction stage. The other runs
-below are of earlier RTL and were not repeated on it.
+are targets of their own and are not part of ``make release``. Every run
+below is of the RTL of this release.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 30 70
 
    * - Run
-     - RTL
      - Result
    * - ``make synth`` (row 4)
-     - release
-     - Passed on the default build in 48 minutes with ``JOBS=3``. Setup
-       slack at the slow corner is +50 ps by the layout estimate and
-       +82.7 ps with ideal clocks, with 1,355,550 cells. The three cycles of
-       a tree level have +105.6, +128.6 and +284.9 ps, and those of a bucket
-       stage +231.5, +446.4 and +151.0 ps. Build 1 of the largest build's
-       paths passes (+24.6 ps), and build 2 misses by 239.6 ps in the
-       scrubber, which the README lists as a known issue.
+     - Passed on the default build: +40.4 ps with ideal clocks and +42 ps by
+       the layout estimate, 1,360,977 cells. The three cycles of a tree
+       level have +94.7, +40.4 and +238.8 ps, and those of a bucket stage
+       +204.2, +358.2 and +177.2 ps. Build 1 of the largest build's paths
+       passes (+99.6 ps), and build 2 misses by 11.6 ps in cycle 2 of a
+       tree level, which the README lists as a known issue.
    * - ``make release``, ``ecc_scrub_rate`` (row 3)
-     - release
-     - Passed in 986 s: 200,000 keys on every cycle with the scrubber
+     - Passed in 266 s: 200,000 keys on every cycle with the scrubber
        running, no input stall and no result bubble.
+   * - ``make release``, ``scrub_window_sweep`` (row 3)
+     - Passed in 143 s on the default build: 14 action and 11 visibility
+       races, every offset from 3 to two past the scrub's return. The same
+       test passed on the 20-level build (``make test NUM_TREES=1
+       NODE_STAGES=20 BUCKET_STAGES=16 TESTS=scrub_window_sweep``).
    * - ``make release``, ``ecc_scrub_part`` (row 16)
-     - release
-     - Passed in 943 s: the two copies of counter pair 0x600 were corrected
+     - Passed in 233 s: the two copies of counter pair 0x600 were corrected
        after 184,630 and 1,167,475 cycles, within their bounds of 217,216
        and 1,265,792.
    * - ``make test-full`` (row 5)
-     - earlier
-     - Passed in 83 minutes, the case builds included. ``full_acl`` placed
-       32,768 rules and ``full_fw`` 16,384 (245 in the overflow bank). Each
-       checked 30,000 results against the model with no mismatch, and the
-       counter sums after the load keys and after the updates.
+     - Passed: ``full_acl`` loaded 67,606 descriptors in 540,872 cycles and
+       ``full_fw`` 44,554 in 356,468, and each checked 30,000 results
+       against the model with no mismatch, with the counter sums after the
+       load keys and after the updates. The tests ran on the cases that
+       ``make full-cases`` wrote from this release's table builder.
    * - ``make formal-top`` (row 1)
-     - earlier
-     - Passed in 28 minutes with ``JOBS=1``: ``top_order`` to 40 cycles and
-       ``top_write`` to 22 cycles, both bounded, and their SVA forms in five
-       top-level tests of the same build.
+     - Passed with ``JOBS=1``: ``top_order`` to 40 cycles and ``top_write``
+       to 22 cycles, both bounded, and their SVA forms in five top-level
+       tests of the same build.
    * - ``make test BUCKET_STAGES=7 TESTS=finding7_fifo`` (row 7)
-     - earlier
      - Passed: latency 63, FIFO depth 128, 30,000 keys on every cycle with
        no input stall and no result bubble.
    * - ``make test BUCKET_STAGES=4 TESTS=finding7_fifo`` (row 7)
-     - earlier
      - Passed: latency 60, FIFO depth 64, the same figures.

@@ -776,6 +776,25 @@ were on action 0x40 and its counter, the first raced record of
 ``ecc_scrub_race``. ``scrub_action_race`` rewrites records that keys read,
 but no committed form of ``ecc_scrub_race`` rewrites an action record.
 
+Because the failing form cannot be recovered, we now prove the property that
+such a failure would break on the real RTL of every table unit (page "Formal
+proofs", section "Scrub and host write"). Once a host write of a word has
+applied, the word reads as exactly that data, corrected for a single upset
+since, until the next host write of it. A scrub writes back only the
+correction of what it read, and never after a host write of the same word
+that landed after its read. The counter copies prove the same with their
+hits counted in. These proofs are bounded, from 9 to 20 cycles after a reset
+depending on the unit, and a cover of each unit shows that its bound reaches
+a scrub write-back racing a host write of the same word. None of them
+failed, so they changed no RTL. At the top level, ``scrub_window_sweep``
+moves a host write across every offset of one scrub's window, for action
+records and visibility words, on the default build and the 20-level build
+(section `Every offset of one scrub`_), and passes there. The cause of the
+old failure therefore stays unknown, but the failure it looked like, a scrub
+write-back over a newer host write, is excluded for every input sequence
+within the proofs' bounds and at every offset of the sweep. It no longer
+holds the release back.
+
 Both orders of a scrub and a host write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -946,104 +946,89 @@ Parts 3 to 6 run with ``SKIP_REPEATS=1``, described below.
 Last run
 ^^^^^^^^
 
-The last run was ``taskset -c 2-7 make release JOBS=3`` on commit
-``4360fae``, which holds the overflow bank's correction stage, the simulator
-driver with one process per test and the short scrub tests in CI. It ran on
-an eight-core machine whose cores were shared with other jobs, at a load
-average of 18 to 26, so the times are those of a loaded machine. The wall
-time of a part is the one its runner printed, and that of a test includes
-the compile of its testbench where it was the first to need it.
-
-====  ===========================  ==========  ============================================
-Part  Result                       Wall time   Figures
-====  ===========================  ==========  ============================================
-1     Passed, 30 rows              321 s       28 killed, 2 proved equivalent (``m026`` and
-                                               ``m028``, at 4 overflow entries)
-2     Passed, 6 of 6               1,984 s     See the next table
-3     Passed, 78 of 78 (6 unit     803 s       Latency 96 cycles, no stall or bubble over
-      tests skipped as repeats)                20,000 keys, write gap at most 115 cycles
-                                               (114 at ``UPD_SHARE = 16``), ``CTR_RD`` in
-                                               36, 150 and 153 cycles (idle, keys in 119
-                                               of 120 cycles, keys on every cycle)
-4     Not ended when this was      Not ended   No stall or bubble over 20,000 keys, write
-      written, 20 of 84 passed                 gap at most 118 cycles (115 with
-      and none failed                          ``CTR_RD``, 114 at ``UPD_SHARE = 16``),
-                                               ``CTR_RD`` in 36, 150 and 153 cycles
-5     Not reached                  Not run
-6     Not reached                  Not run
-7     Not reached                  Not run
-8     Not reached                  Not run
-====  ===========================  ==========  ============================================
-
-Part 4 was still running when this page was written, about 90 minutes
-after the start, and the run was stopped there. The figures of part 4 come
-from the tests that had ended. Its ``latency`` test had not ended, so the
-latency of the largest corner build was not measured in this run, and the
-rest of part 4 has no result on this RTL.
-
-Parts 5 to 8 were then run on their own, one after another, each with the
-build and the test list that ``make release`` gives it, with ``JOBS=1``
-instead of three jobs. They ran on this release's RTL, which has not
-changed since commit ``4360fae``, at a load average of 16 to 20. The wall
-time is the one the runner printed, without the table builder's cases.
+The last run was ``make release JOBS=2`` on the RTL of this release, on an
+eight-core machine whose other cores ran ``make coverage``, three
+full-size synthesis runs and ``.ci/run`` at the same time (load average 10
+to 16). The wall time of a part is the one its runner printed, and that of
+a test includes the compile of its testbench where it was the first to
+need it. Part 4, the list of the largest corner build, was stopped while
+its testbench compiled, because it could not end in the time left and its
+cores went to ``make coverage``. Parts 5 to 8 then ran on their own, one
+after another, each with the build and the test list that ``make release``
+gives it, with ``JOBS=1``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 22 10 28
+   :widths: 6 30 14 50
 
    * - Part
-     - Command
      - Result
      - Wall time
      - Figures
+   * - 1
+     - Passed, 30 rows
+     - not printed
+     - 28 killed, 2 proved equivalent (``m026`` and ``m028``, at 4
+       overflow entries)
+   * - 2
+     - Passed, 9 of 9
+     - 988 s
+     - See the next table
+   * - 3
+     - Passed, 79 of 79 (unit tests that repeat the default run skipped)
+     - 599 s
+     - Latency 96 cycles, no stall or bubble over 20,000 keys, write gap at
+       most 115 cycles (114 at ``UPD_SHARE = 16``), ``CTR_RD`` in 36, 150
+       and 153 cycles (idle, keys in 119 of 120 cycles, keys on every
+       cycle)
+   * - 4
+     - Not run, stopped while its testbench compiled
+     - none
+     - None on this RTL
    * - 5
-     - ``make test PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=2
-       OVF_ENTRIES=0 TESTS="<short release list> commit_both_live unit:*"
-       SKIP=ovf_directed SKIP_REPEATS=1 JOBS=1``
-     - Passed, 75 of 75 (``ovf_directed`` left out)
-     - 465 s
+     - Passed, 75 of 75 (``ovf_directed`` left out by the list)
+     - 162 s
      - Latency 34 cycles, write gap at most 66 cycles
    * - 6
-     - ``make test NUM_TREES=8 OVF_ENTRIES=512 TESTS="<short release list>
-       unit:*" SKIP_REPEATS=1 JOBS=1``
-     - Passed, 60 of 60 (15 unit tests skipped as repeats)
-     - 1,694 s
+     - Passed, 60 of 60
+     - 480 s
      - Latency 64 cycles, write gap at most 86 cycles
    * - 7
-     - ``make test BUCKET_STAGES=7 TESTS=finding7_fifo JOBS=1``
      - Passed
-     - 211 s
+     - 31 s
      - Latency 63, FIFO depth 128, no stall or bubble over 30,000 keys
    * - 8
-     - ``make test BUCKET_STAGES=4 TESTS=finding7_fifo JOBS=1``
      - Passed
-     - 168 s
+     - 35 s
      - Latency 60, FIFO depth 64, no stall or bubble over 30,000 keys
 
-At that commit ``CI_LONG`` held only the six long scrub tests, which ran
-side by side on three jobs. The two soak tests joined it later and have not
-run in ``make release``.
+``ovf_directed`` now passes on the ``min`` build of part 5 too, but the
+list still leaves it out.
 
-=======================  ===========================  ====  =======  =========  =====================================
-Test                     Short form in CI             Seed  Result   Wall time  Figures
-=======================  ===========================  ====  =======  =========  =====================================
-``ecc_scrub_pass``       None                         88    Passed   828 s      Scrub pass in 1,966,077 cycles with
-                                                                                keys in 119 of 120 cycles (bound
-                                                                                4,318,528), 8,192 parser stall
-                                                                                cycles, 1,942,498 results checked
-``ecc_scrub_part``       ``ecc_scrub_part_early``     91    Passed   943 s      Both copies of the counter pair
-                                                                                corrected at 184,630 and 1,167,475
-                                                                                cycles, 1,537 parser stall cycles
-``ecc_scrub_words``      ``ecc_scrub_words_early``    83    Passed   1,138 s    Idle pass of 168,616 words in
-                                                                                250,111 cycles (bound 1,368,928),
-                                                                                second pass 252,162 cycles
-``ecc_scrub_rate``       ``ecc_scrub_rate_short``     85    Passed   986 s      No stall or bubble over 200,000 keys
-                                                                                with the scrubber running
-``ecc_scrub_race``       ``ecc_scrub_race_early``     87    Passed   712 s      4 host writes with the scrubber
-                                                                                within two words, none timed out
-``scrub_action_race``    ``scrub_action_race_short``  92    Passed   457 s      24 races on action records, the host
-                                                                                first in 10 and the scrubber in 14
-=======================  ===========================  ====  =======  =========  =====================================
+=======================  =============================  ====  =======  =========  =====================================
+Test                     Short form in CI               Seed  Result   Wall time  Figures
+=======================  =============================  ====  =======  =========  =====================================
+``ecc_scrub_pass``       None                           88    Passed   231 s      Scrub pass in 1,966,077 cycles with
+                                                                                  keys in 119 of 120 cycles (bound
+                                                                                  4,318,528)
+``ecc_scrub_part``       ``ecc_scrub_part_early``       91    Passed   233 s      Both copies of the counter pair
+                                                                                  corrected at 184,630 and 1,167,475
+                                                                                  cycles, 1,537 parser stall cycles
+``ecc_scrub_words``      ``ecc_scrub_words_early``      83    Passed   358 s      Idle pass of 168,616 words in
+                                                                                  250,111 cycles (bound 1,368,928),
+                                                                                  second pass 252,162 cycles
+``ecc_scrub_rate``       ``ecc_scrub_rate_short``       85    Passed   266 s      No stall or bubble over 200,000 keys
+                                                                                  with the scrubber running
+``ecc_scrub_race``       ``ecc_scrub_race_early``       87    Passed   196 s      4 host writes with the scrubber
+                                                                                  within two words, none timed out
+``scrub_action_race``    ``scrub_action_race_short``    92    Passed   182 s      24 races on action records, the host
+                                                                                  first in 10 and the scrubber in 14
+``scrub_window_sweep``   ``scrub_window_sweep_short``   93    Passed   143 s      14 action and 11 visibility races,
+                                                                                  every offset from 3 to two past the
+                                                                                  scrub's return
+``soak_mix_long``        ``soak_mix``                   103   Passed   216 s      No mismatch
+``soak_mix_seed2``       None                           102   Passed   75 s       No mismatch
+=======================  =============================  ====  =======  =========  =====================================
 
 A unit test whose testbench top takes none of the parameters that differ from
 the default build, on the same key layout, would repeat the default run with
