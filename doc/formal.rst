@@ -149,39 +149,43 @@ Set                     Properties                              Engine          
                         10)
 ======================  ======================================  ==================  ==============
 
-The times are those of one ``make formal`` run with ``JOBS=2`` on six
-cores of an eight-core machine under a load average of 21 to 23, which took
-419 seconds in all, the ``interlock`` set being the longest. The
-``scrub_ctr`` times come from a later run, given under `Scrub and host
-write`_. The times
-vary with the load by a factor of two or more: an earlier run under a load
-average of 15 to 20 took 245 seconds, and one with ``JOBS=4`` under a load
-of 20 to 30 took over 100 seconds for each bounded ``cpl`` set. Since the
+The times in the table are those of the runs that added or last changed
+each set, on a loaded machine. In the two-core run of ``.ci/run`` on this
+release's RTL, ``make formal`` proved every set one after another on one
+core in 432 s: ``interlock`` took 86 s, ``scrub_ctr`` 67 s, ``scrub_ovf``
+53 s, the tree and bucket scrub sets 23 to 44 s each, and every other set
+less than 25 s. Since the
 counter-read passing path was added to ``cla_gen``, k-induction of the ``interlock`` set
 no longer closes: the induction step fails on ``cla_gen``'s own
 ``f_emit_one`` from a state that reset cannot reach, so ``abc pdr`` gives the
 proof. The k-induction engine still runs beside it, and since a failed
 induction step gives no answer either way, the set passes on the PDR
-proof. The times of the six ``scrub`` sets come from a later run of the
-whole of ``make formal`` with ``JOBS=2``, under a load average of 10 to 20,
-which took 284 seconds. The same FIFO properties were also
+proof. The same FIFO properties were also
 proved by hand at depth 16 in about three minutes, which is too long for
 every run, and at depth 64 the proof had no answer after about five minutes,
 so it was stopped.
 
-The simulation of the SVA forms passed with 11,684 writes (7,752 of them to
-per-generation storage), 38,076 scrubs, 5,198 commits, 40,310 cycles with
-no credit left, 3,009 and 1,673 watched words leaving the FIFOs of depth 5
-and 128, and 18,579 completions retired across 674 restarts, with 966
-completions of a watched descriptor written. In the halt harness the
-executor reserved 13,744 completions and the unit took 460 restarts after a
-write error, and 144,578 pairs of hit records were compared, 48,055 of them
-with equal priorities and different rule ids and 20,636 equal in both. In
-the scrub harnesses the tree took 1,221 host writes of its watched words,
-416 write-backs (8 of them while a host write of the word was offered),
-17,067 lookups and 704 readbacks of them, and the bucket unit 1,996, 304
-(12), 17,762 and 651. The run fails when any of these counts is zero, the
-racing write-backs apart.
+The simulation of the SVA forms ran 200,000 cycles and passed with 10,963
+writes (7,297 of them to per-generation storage), 38,379 scrubs, 4,977
+commits, 46,949 cycles with no credit left, 2,644 and 1,429 watched words
+leaving the FIFOs of depth 5 and 128, and 20,839 completions retired across
+744 restarts, with 962 completions of a watched descriptor written. In the
+halt harness the executor reserved 12,997 completions and the unit took 426
+restarts after a write error, and 144,232 pairs of hit records were
+compared, 47,638 of them with equal priorities and different rule ids and
+20,589 equal in both. In the scrub harnesses the tree took 1,330 host
+writes of its watched words, 448 write-backs (11 of them while a host write
+of the word was offered), 17,007 lookups and 749 readbacks of them, and the
+bucket unit 1,923, 302 (13), 17,521 and 637. The counter harness saw 33,253
+hits and 2,994 host reads of its watched counter and 138 scrubs that
+corrected it, 31 hits and 50 host operations in a scrub's window, and a
+clearing read meeting a hit at forwarding distance 724 times with the clear
+first and 626 times with the hit first. The overflow harness saw 4,890 host
+writes of its watched entry, 724 write-backs, 11,938 reads, 1,192 upsets
+and 3,781 cancelled scrubs, and the action harness 878 host writes, 137
+write-backs, 11,623 lookups, 2,209 reads, 194 upsets and 2,559 cancels. The
+run fails when any of these counts is zero, apart from the racing
+write-backs, the counter's hits and its corrected scrubs.
 
 What each proof covers
 ----------------------
@@ -458,16 +462,9 @@ cycles after a shorter clear. The only other harness that reads ``ACTIONS``
 (``cpl_halt``, through the range check of ``cla_upd_exec``) sees no
 difference, since its indices are 0 to 3 or out of range.
 
-In a ``make formal`` run with ``JOBS=2`` on the eight-core machine under a
-load average of 15 to 20, which took 264 s in all, ``scrub_ctr`` took 224 s
-(97 s of processor time) and ``scrub_ctr_cov`` 10 s. In its simulation the
-counter harness saw 35,813 hits and 2,964 host reads of the watched counter
-and 49 scrubs that corrected it. In 6 of those scrubs a hit on the same
-counter and copy fell in the scrub's window, and in 21 a host read of it
-waited there. A clearing read met a hit at forwarding distance 779 times
-with the clear first and 675 times with the hit first. The run fails when
-the host reads or any of the last four counts is zero.
-=======
+The counts of its simulation are given with the others under `Property
+sets`_.
+
 The ``scrub_action`` and ``scrub_ovf`` sets check the scrubber's rule on the
 action table (``cla_res_action``) and the overflow entries (``cla_ovf`` with
 ``cla_ovf_entry``): a scrub write-back must never undo a host write. A break
