@@ -462,7 +462,8 @@ by ``CI_LONG`` in the Makefile, whose short forms run in their place (see
 corner builds, as set out in the "Builds in CI" section of "Top-level testbench".
 ``make release`` runs the tests of ``CI_LONG`` on the default build. Every test that CI runs passes except
 those listed in ``dv/tests/known_failures.txt``. On the shipped builds it
-lists none.
+lists only ``ecc_scrub_race`` on the ``ipv6`` build of eight trees, which
+CI lints but does not simulate (README, "Known issues").
 
 Not covered yet
 ---------------

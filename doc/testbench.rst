@@ -516,13 +516,10 @@ rule sits in the last tree, so ``c_wildcard_depth_one`` says less here than
 it would on four trees.
 
 The tests take every table address from the depths of the build, so the
-whole list runs on the coverage build, and every test but one passes there.
-``scrub_action_race`` sweeps one offset of its host write per step, and
-each step takes four overflow entries, so with 32 entries it runs 8 steps,
-and its five offsets without a read gap all put the host write ahead of the
-scrub. Its check that both orders occur then fails, in the simulator and in
-Verilator alike, and ``dv/tests/known_failures.txt`` lists it for builds of
-32 entries. Leaf, action and counter indices come
+whole list runs on the coverage build, and every test passes there.
+``scrub_action_race`` spreads the offsets of its host writes over the same
+16 cycles whatever the number of steps that the overflow bank allows, so
+both orders occur with 32 entries too. Leaf, action and counter indices come
 from the depth defines through the testbench package (``LEAF_COUNT``,
 ``ACTION_COUNT``), and level depths and ``BUCKETS`` from the formulas of
 the "Coloane-ACL interface specification". Where a test names a fixed index of the full depths, it
@@ -631,40 +628,34 @@ reached by construction on every build.
 Last measurement
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``taskset -c 2-7 make coverage
-JOBS=4`` from start to end, on the coverage build
+The figures below come from one run of ``make coverage JOBS=6`` from start
+to end, pinned to six cores of an eight-core machine, on the coverage build
 (``ipv4-t1-n12-b8-o32-d292-2048-512-2048``) and the RTL of this release,
-with every test of the list, on a machine that also ran a two-core
-``.ci/run`` (load average 7 to 14). The target exited 0 after 2,718 s.
+with every test of the list. The other two cores ran ``.ci/run`` for part
+of the time. The target exited 0 after 2,132 s.
 
 =========  =====  ======  ========  ===========================================
-Pass       Tests  Passed  Known     Wall time on four jobs
+Pass       Tests  Passed  Known     Wall time on six jobs
                           failures
 =========  =====  ======  ========  ===========================================
-Top-level  74     72      2         1,834 s with the build of the instrumented
+Top-level  82     82      0         1,212 s with the build of the instrumented
                                     testbench
-Unit       67     67      0         876 s
+Unit       67     67      0         913 s
 =========  =====  ======  ========  ===========================================
 
-The two known failures are ``scrub_action_race`` and
-``ecc_scrub_race_early``, whose checks cannot pass at the depths of the
-coverage build (see `Coverage build`_ and ``dv/tests/known_failures.txt``).
-Their runs add no data. The longest top-level tests were ``ecc_scrub_pass``
-(425 s), ``ecc_scrub_part`` (355 s) and ``ecc_scrub_race_early`` (225 s).
-Lines and branches of the unit and top-level passes alone were not worked
-out for this run. Together they give 99.6% of lines (2,729 of 2,740) and
-98.3% of branches (816 of 830), with the same points unreached as in the
-run before it.
+The longest top-level tests were ``ecc_scrub_pass`` (388 s) and
+``ecc_scrub_part`` (336 s). Lines and branches of the unit and top-level
+passes alone were not worked out for this run. Together they give 99.6% of
+lines (2,807 of 2,818) and 98.3% of branches (849 of 864). A first start of
+the same run with three jobs, beside three full-size synthesis runs, had
+built about a quarter of the instrumented testbench after 40 minutes, and
+was stopped and started again with six jobs.
 
-The run before this one, on the RTL of the previous release, stopped every
-top-level test and the six bank unit tests at the first clock edge. The
-check of the bank's corrected copy (``a_copy_current`` of
-``cla_ovf_entry``) compared the copy with the stored word before the copy
-had ever loaded. The simulator starts both unknown and skips the check, but
-Verilator starts them known, so it fired. The check now waits for the first
-edge, and the run above is the first complete one with the bank's copy. An
-earlier complete run, before the copy, gave 99.6% and 98.3% from 60
-top-level and 67 unit tests.
+The run of the previous release stopped every top-level test and the six
+bank unit tests at the first clock edge the first time, because the check
+of the bank's corrected copy (``a_copy_current`` of ``cla_ovf_entry``)
+fired in Verilator's known start state. That check waits for the first
+edge since.
 
 Both figures are above the 90% target, and so is every unit, for lines and
 for branches:
@@ -673,45 +664,46 @@ for branches:
 Unit          Files                                   Lines                   Branches
 ============  ======================================  ======================  ======================
 ``cla_key``   ``cla_key``                             100.0% (41 of 41)       100.0% (4 of 4)
-``cla_gen``   ``cla_gen``                             100.0% (159 of 159)     100.0% (52 of 52)
+``cla_gen``   ``cla_gen``                             100.0% (151 of 151)     100.0% (52 of 52)
 ``cla_tree``  ``cla_tree``, ``_count``, ``_leaf``,    99.5% (558 of 561)      97.7% (127 of 130)
               ``_level``
 ``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (237 of 237)     100.0% (74 of 74)
               ``cla_rule_match``
 ``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (199 of 199)     100.0% (50 of 50)
 ``cla_res``   ``cla_res``, ``_action``                100.0% (244 of 244)     100.0% (76 of 76)
-``cla_ctr``   ``cla_ctr``                             100.0% (245 of 245)     98.9% (89 of 90)
-``cla_upd``   ``cla_upd``, ``_cpl``, ``_exec``,       99.6% (444 of 446)      98.6% (138 of 140)
+``cla_ctr``   ``cla_ctr``                             100.0% (246 of 246)     98.9% (89 of 90)
+``cla_upd``   ``cla_upd``, ``_cpl``, ``_exec``,       99.6% (496 of 498)      98.8% (158 of 160)
               ``_fetch``
-``cla_ecc``   ``cla_ecc``                             96.7% (176 of 182)      92.6% (50 of 54)
+``cla_ecc``   ``cla_ecc``                             97.2% (205 of 211)      93.9% (62 of 66)
 ``cla_csr``   ``cla_csr``, ``_count``, ``_events``,   100.0% (323 of 323)     100.0% (104 of 104)
               ``_log``
 ``cla_top``   ``cla_top``                             100.0% (8 of 8)         no points
-Common        ``common/*``                            100.0% (95 of 95)       92.9% (52 of 56)
-Total                                                 99.6% (2,729 of 2,740)  98.3% (816 of 830)
+Common        ``common/*``                            100.0% (99 of 99)       91.4% (53 of 58)
+Total                                                 99.6% (2,807 of 2,818)  98.3% (849 of 864)
 ============  ======================================  ======================  ======================
 
 The points left unreached, with their reasons:
 
-* ``cla_ctr.sv`` 86, ``cla_ecc.sv`` 90 to 96 and 161 to 163, and
+* ``cla_ctr.sv`` 87, ``cla_ecc.sv`` 89 to 95 and 160 to 162, and
   ``cla_tree_count.sv`` 199 and 200: an ``if`` or ``case`` arm whose body is
   a ``return``. Verilator 5.052 counts no hit on such an arm whether it runs
   or not, as a small case of our own showed, and these functions run in
-  every scrub pass and lookup. ``cla_ecc.sv`` 95 also has the arm of a bank
+  every scrub pass and lookup. ``cla_ecc.sv`` 94 also has the arm of a bank
   of no entries, which this build does not have.
 * ``cla_tree_level.sv`` 84 to 86: the merge of the chunk flags of a field
   wider than one 32-bit chunk. The widest field of the ``ipv4`` layout is 32
   bits, so the loop has no pass on this build. The ``ipv6`` builds run it.
-* ``cla_tree.sv`` 539: a readback of child bases that names no level of the
+* ``cla_tree.sv`` 543: a readback of child bases that names no level of the
   build.
 * ``cla_upd_exec.sv`` 310: the ``default`` arm of a state register whose four
   states are all named. The branch at 301 is ``run`` low in ``S_CHECK``.
-* ``cla_upd_fetch.sv`` 161 and 162: a flush while a read address waits for
+* ``cla_upd_fetch.sv`` 172 and 173: a flush while a read address waits for
   ``arready``.
 * ``cla_ecc_fix.sv`` 82 and ``cla_fifo.sv`` 186: assertion code that only
   unknown inputs or a broken FIFO take. ``cla_ram_sp.sv`` 132 and
   ``cla_ram_1r1w.sv`` 69: the read of an address past the array, which no
-  unit issues.
+  unit issues. ``cla_ram_sp.sv`` 227: the check of the per-row macro pins
+  finding a row that differs, which only a fault gives.
 
 The register block (``cla_csr``, ``cla_csr_count``, ``cla_csr_events`` and
 ``cla_csr_log``) now reaches every one of its branch points. Partial byte
@@ -881,25 +873,30 @@ the first run of a testbench gets ``BUILD_TIMEOUT`` more for the compile.
 
 The table gives the time of each step in one run of ``taskset -c 0,1 bash
 .ci/run`` on a clean clone of the release form, with CI=true and an empty
-HOME, on an eight-core machine whose other six cores ran other jobs (a load
-average of 7 to 19). The run took 4,544 s and passed all 413 checks. The
-steps took 8,858 s of processor time.
+HOME, on an eight-core machine whose other six cores ran ``make coverage``,
+``make release``, synthesis and simulations, all pinned off cores 0 and 1
+(a load average of 5 to 16). The run took 3,268 s and passed all 432
+checks. The steps took 7,724 s of processor time.
 
 ====================  =================================================  ==========  ==========
 Step                  Command                                            Wall time   Processor
 ====================  =================================================  ==========  ==========
-``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      3,202 s     3,144 s
-``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      2,792 s     2,745 s
-``lint``              ``make lint LINT_JOBS=1``                          826 s       808 s
-``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       773 s       771 s
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         456 s       461 s
-``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      280 s       295 s
-``corner_min``        ``make test PROFILE=min ...``                      167 s       196 s
-``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 181 s       167 s
-``formal``            ``make formal``                                    164 s       153 s
-``elab`` (three)      ``make elab`` on three builds                      17 s        15 s
-``venv``, ``cases``   ``make venv cases`` on five builds                 96 s        82 s
+``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      1,488 s     2,269 s
+``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      2,380 s     2,409 s
+``lint``              ``make lint LINT_JOBS=1``                          741 s       740 s
+``formal``            ``make formal``                                    432 s       468 s
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       355 s       588 s
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         295 s       430 s
+``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      196 s       347 s
+``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 171 s       234 s
+``corner_min``        ``make test PROFILE=min ...``                      104 s       138 s
+``elab`` (three)      ``make elab`` on three builds                      15 s        12 s
+``venv``, ``cases``   ``make venv cases`` on five builds                 84 s        56 s
 ====================  =================================================  ==========  ==========
+
+The run before, on the previous release's RTL, took 4,544 s at a load
+average of 7 to 19, and its two parts of the default list took 3,144 and
+2,745 s of processor time. We have not worked out why this run took less.
 
 ``dv/tests/durations.txt`` holds the test times of an earlier two-core run
 of a form with four parts, which only set the order and the dealing of the
