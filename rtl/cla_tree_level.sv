@@ -277,22 +277,24 @@ module cla_tree_level
     end
   end
 
-  // Segment 0 syndrome of the content word, decoded into two one-hot halves
-  // here, so cycle 2 corrects the child types with one AND per bit and does
-  // not wait for the full decode of the word. The high half is zero unless
-  // the parity is odd, which keeps the parity bit off the cycle 2 path.
+  // Flips of the child type bits, decoded from the segment 0 syndrome here,
+  // so cycle 2 starts from one flop per type bit: odd parity and the syndrome
+  // naming the bit, as in the full correction. All types sit in segment 0.
+  // Decoding the flips in cycle 2 from one-hot syndrome halves put three
+  // gates ahead of the counts' prefix ORs, and that cone missed cycle 2 by
+  // 11.6 ps on the eight-tree build of four levels.
   localparam int unsigned TYPE_HAMMING_W = ecc_hamming_w(ecc_seg_data_w(NODE_W, 0));
-  localparam int unsigned SYNDROME_LOW_W = 3;
-  localparam int unsigned SYNDROME_HIGH_W = TYPE_HAMMING_W - SYNDROME_LOW_W;
+  localparam int unsigned CHILD_TYPE_OFF = CUTS * FIELD_ID_W + 2;
 
-  logic [(1 << SYNDROME_LOW_W)-1:0]  syndrome_low_r;
-  logic [(1 << SYNDROME_HIGH_W)-1:0] syndrome_high_r;
+  logic [2*CHILDREN-1:0] type_flip_r;
 
   always_ff @(posedge i_clk) begin
     if (node_read_r) begin
-      syndrome_low_r  <= (1 << SYNDROME_LOW_W)'(1) << node_syndrome[SYNDROME_LOW_W-1:0];
-      syndrome_high_r <= {(1 << SYNDROME_HIGH_W) {node_syndrome[TYPE_HAMMING_W]}} &
-          ((1 << SYNDROME_HIGH_W)'(1) << node_syndrome[TYPE_HAMMING_W-1:SYNDROME_LOW_W]);
+      for (int i = 0; i < 2 * CHILDREN; i++) begin
+        type_flip_r[i] <= node_syndrome[TYPE_HAMMING_W] &&
+            node_syndrome[TYPE_HAMMING_W-1:0] ==
+            TYPE_HAMMING_W'(ecc_position(CHILD_TYPE_OFF + i));
+      end
     end
   end
 
@@ -308,8 +310,10 @@ module cla_tree_level
     end
   end
 
-  // Its syndrome gets the same one-hot halves, for the copy of the base that
-  // feeds the child counts
+  // Its syndrome is decoded into two one-hot halves, for the copy of the base
+  // that feeds the child counts. The high half is zero unless the parity is
+  // odd, so cycle 2 corrects a bit with one AND.
+  localparam int unsigned SYNDROME_LOW_W = 3;
   localparam int unsigned BASE_HAMMING_W = ecc_hamming_w(BASE_W);
   localparam int unsigned BASE_HIGH_W = BASE_HAMMING_W - SYNDROME_LOW_W;
 
@@ -444,27 +448,13 @@ module cla_tree_level
     end
   end
 
-  // Child types as stored, and corrected with the same flips as the full
-  // correction: odd parity and the syndrome naming the bit. All types sit in
-  // segment 0, so at most one of them changes.
-  localparam int unsigned CHILD_TYPE_OFF = CUTS * FIELD_ID_W + 2;
-
+  // Child types as stored, and corrected with the flips of cycle 1. At most
+  // one of them changes.
   child_e [CHILDREN-1:0] stored_type;
-  logic   [2*CHILDREN-1:0] type_flip;
   child_e [CHILDREN-1:0] fixed_type;
 
   assign stored_type = node_word_r[CHILD_TYPE_OFF+:2*CHILDREN];
-
-  always_comb begin
-    for (int i = 0; i < 2 * CHILDREN; i++) begin
-      int unsigned position;
-      position = ecc_position(CHILD_TYPE_OFF + i);
-      type_flip[i] = syndrome_low_r[position%(1<<SYNDROME_LOW_W)] &&
-          syndrome_high_r[position>>SYNDROME_LOW_W];
-    end
-  end
-
-  assign fixed_type = stored_type ^ type_flip;
+  assign fixed_type = stored_type ^ type_flip_r;
 
   // Range flag, low index bits and carry of every child number. An index is
   // a base plus a count below 8, so the add is split at bit 3: the carry of

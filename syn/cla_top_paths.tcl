@@ -10,8 +10,7 @@ set tree_cycle1_ends {
   g_tree*.u_tree.g_level*.u_level.base_word_r*
   g_tree*.u_tree.g_level*.u_level.lookup_base_syndrome_r*
   g_tree*.u_tree.g_level*.u_level.lookup_base_word_r*
-  g_tree*.u_tree.g_level*.u_level.syndrome_low_r*
-  g_tree*.u_tree.g_level*.u_level.syndrome_high_r*
+  g_tree*.u_tree.g_level*.u_level.type_flip_r*
   g_tree*.u_tree.g_level*.u_level.base_syndrome_low_r*
   g_tree*.u_tree.g_level*.u_level.base_syndrome_high_r*
   g_tree*.u_tree.g_level*.u_level.sum_node_low_r*
