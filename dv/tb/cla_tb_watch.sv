@@ -109,6 +109,8 @@ module cla_tb_watch
 
 endmodule
 
+// A netlist has no access bus, so the gate-level run leaves the observer out
+`ifndef CLA_NETLIST
 bind cla_top cla_tb_watch #(
     .NUM_UNITS(NUM_UNITS)
 ) u_watch (
@@ -121,3 +123,4 @@ bind cla_top cla_tb_watch #(
     .i_ret_valid (ret_valid),
     .i_ret       (ret)
 );
+`endif
