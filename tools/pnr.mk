@@ -97,5 +97,5 @@ pnr-gates: cases
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(addprefix --packages ,$(PNR_PACKAGES)) \
 	  --macros $(MACRO_F) --wrapper dv/gates/cla_top_gates.sv --tb dv/tb/cla_tb.f \
 	  --tests $(TEST_LIST) $(addprefix --test ,$(PNR_GATE_TESTS)) \
-	  $(addprefix --param ,$(TOP_PARAMS)) $(addprefix --define ,$(BUILD_DEFINES)) \
+	  $(addprefix --param ,$(TOP_PARAMS)) $(addprefix --define ,$(BUILD_DEFINES) CLA_NETLIST) \
 	  --plusarg +CASE_DIR=$(CASE_DIR) --timeout $(PNR_GATE_TIMEOUT) --out $(PNR_DIR)/gates
