@@ -337,6 +337,22 @@ module cla_upd_exec
     end
   end
 
+  // Page after a readback block's page, as a carry select over three parts.
+  // Synthesis built the 52-bit increment as one ripple chain, which missed
+  // the clock by 39.4 ps on the 20-level build.
+  function automatic logic [51:0] page_after(input logic [51:0] page);
+    logic [17:0] low;
+    logic [17:0] middle;
+    logic [15:0] high;
+    logic        low_full;
+    logic        middle_full;
+    {high, middle, low} = page;
+    low_full    = &low;
+    middle_full = &middle;
+    return {low_full && middle_full ? high + 16'd1 : high, low_full ? middle + 18'd1 : middle,
+            low + 18'd1};
+  endfunction
+
   // Descriptor and check registers
   always_ff @(posedge i_clk) begin
     if (state_r == S_IDLE && run && i_desc_valid) begin
@@ -364,7 +380,7 @@ module cla_upd_exec
       is_read_r <= hdr_r.opcode inside {OP_CTR_RD, OP_TBL_RD};
       op_r <= op_build;
       log_table_r <= log_table;
-      page_next_r <= hdr_r.rdbk_addr[63:12] + 52'd1;
+      page_next_r <= page_after(hdr_r.rdbk_addr[63:12]);
     end
     if (execute) begin
       op_r.op.inject <= takes_inject_r && i_ecc_inject inside {2'd1, 2'd2} ?
