@@ -126,9 +126,9 @@ flow's estimate with its default switching activity, not from a simulation.
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
 ==================================  ===============  ===============
-Setup WNS                           +156.7 ps        +634.2 ps
+Setup WNS                           +201.0 ps        +671.6 ps
 Setup TNS                           0 ps             0 ps
-Hold WNS                            +31.0 ps         +3.1 ps
+Hold WNS                            +26.5 ps         +9.6 ps
 Hold TNS                            0 ps             0 ps
 Total power                         171 mW           189 mW
 ==================================  ===============  ===============
@@ -141,21 +141,25 @@ Total power                         171 mW           189 mW
      - Value
    * - Standard cells, taps included,
        fill cells not
-     - 155,759
+     - 160,730
    * - Macros
      - 79
    * - Core area
-     - 138,348 um\ :sup:`2`
+     - 138,469 um\ :sup:`2`
    * - Utilization (macros included)
-     - 42.2 %
+     - 42.4 %
    * - Router DRC violations
      - 0
    * - Unrouted nets
      - 0
 
 The layout met the 1,667 ps clock at both corners at the first attempt, as
-the runs on earlier RTL did. Before the release RTL was final, a run on the
-counter macros' row pins alone gave +215.2 ps of setup slack at WC and
+the runs on earlier RTL did. The synthesis step of this run had +57.7 ps
+with ideal clocks and +5 ps by the layout estimate. The run before, on the
+RTL before the last two timing changes of the release (the tree level's
+type flips and the readback page), gave +156.7 ps of setup slack at WC,
++31.0 ps and +3.1 ps of hold slack and 155,759 cells. Before that, a run on
+the counter macros' row pins alone gave +215.2 ps of setup slack at WC and
 +30.6 ps and +8.2 ps of hold slack, with 159,884 cells. The run on the RTL
 of the release before gave +176.0 ps of setup slack at WC and +22.0 ps and
 +9.4 ps of hold slack, with 155,642 cells.

@@ -73,56 +73,76 @@ BUCKET_STAGES=2 OVF_ENTRIES=512``. The three ran side by side with
 =========================================  ===========  ===========  ===========
 Figure                                     Default      Build 1      Build 2
 =========================================  ===========  ===========  ===========
-Cells                                      1,360,977    3,633,498    1,391,467
-Registers                                  253,509      611,160      281,784
-Area (um\ :sup:`2`)                        1,119,492    1,704,402    1,090,327
-Worst setup slack, layout estimate         +42 ps       +22 ps       +3 ps
-Worst setup slack, ideal clock             +40.4 ps     +99.6 ps     -11.6 ps
-Failing endpoints, ideal clock             0            0            2
+Cells                                      1,358,498    3,638,103    1,393,990
+Registers                                  253,750      611,260      281,944
+Area (um\ :sup:`2`)                        1,119,541    1,704,620    1,090,400
+Worst setup slack, layout estimate         +4 ps        +47 ps       +6 ps
+Worst setup slack, ideal clock             +23.1 ps     +35.0 ps     +62.0 ps
+Failing endpoints, ideal clock             0            0            0
 =========================================  ===========  ===========  ===========
 
-The default build and build 1 meet the clock by both figures. Build 2
-meets it by the layout estimate and misses it with ideal clocks by
-11.6 ps at two endpoints, ``child_low_r[22]`` and ``child_carry_r[7]`` of
-level 0 of tree 0. That path is cycle 2 of a tree level (correction, child
-count and the low part of the child address add), which had between
-+117 ps and +146 ps on build 2 in every earlier run, and its RTL did not
-change. ``make synth`` therefore fails on build 2, and the README lists the
-miss.
+All three builds meet the clock by both figures, so ``make synth`` passes on
+each. The worst path of the default build and of build 2 is cycle 2 of a
+tree level (from the stored child types through the counts to
+``child_low_r``), and that of build 1 is the completion unit's address
+select in the command engine (``slot_r`` to ``entry_cpl_addr_r``).
 
 The worst slack of each register group, with ideal clocks:
 
 =========================================  =========  =========  =========
 Group                                      Default    Build 1    Build 2
 =========================================  =========  =========  =========
-Tree level, cycle 1 (read, syndrome)       +94.7 ps   +208.0 ps  +139.4 ps
-Tree level, cycle 2 (correct, count, add)  +40.4 ps   +99.6 ps   -11.6 ps
-Tree level, cycle 3 (child select)         +238.8 ps  +102.8 ps  +209.9 ps
-Tree leaf                                  +534.4 ps  +588.6 ps  +496.1 ps
-Tree access register                       +352.2 ps  +336.4 ps  +314.3 ps
-Bucket stage, cycle 1 (read, syndrome)     +204.2 ps  +363.2 ps  +316.7 ps
-Bucket stage, cycle 2 (correct, compare)   +358.2 ps  +455.2 ps  +396.3 ps
-Bucket stage, cycle 3 (match, merge)       +177.2 ps  +176.6 ps  +327.0 ps
-Bucket unit, other                         +177.2 ps  +176.6 ps  +218.3 ps
-Command engine, fetch address add          +310.2 ps  +211.2 ps  +175.1 ps
-Command engine, completion address adds    +800.7 ps  +372.0 ps  +747.1 ps
-Command engine, readback page              +664.9 ps  +527.4 ps  +694.5 ps
-Command engine, any                        +251.0 ps  +135.2 ps  +135.0 ps
-Key extractor                              +637.2 ps  +286.6 ps  +707.9 ps
-Generation unit                            +418.5 ps  +519.8 ps  +555.8 ps
-Resolver                                   +265.8 ps  +322.0 ps  +149.2 ps
-Overflow bank                              +84.0 ps   +195.0 ps  +89.4 ps
-Counters                                   +225.6 ps  +204.5 ps  +216.6 ps
-Scrubber                                   +46.4 ps   +563.1 ps  +12.0 ps
-Register block                             +127.5 ps  +144.0 ps  +171.3 ps
+Tree level, cycle 1 (read, syndrome)       +48.3 ps   +170.2 ps  +82.5 ps
+Tree level, cycle 2 (correct, count, add)  +23.1 ps   +109.0 ps  +62.0 ps
+Tree level, cycle 3 (child select)         +200.4 ps  +91.4 ps   +296.5 ps
+Tree leaf                                  +447.7 ps  +391.2 ps  +574.1 ps
+Tree access register                       +221.6 ps  +224.7 ps  +301.1 ps
+Bucket stage, cycle 1 (read, syndrome)     +270.7 ps  +353.5 ps  +263.7 ps
+Bucket stage, cycle 2 (correct, compare)   +449.7 ps  +258.3 ps  +463.4 ps
+Bucket stage, cycle 3 (match, merge)       +171.0 ps  +290.3 ps  +177.1 ps
+Bucket unit, other                         +171.0 ps  +208.2 ps  +80.1 ps
+Command engine, fetch address add          +166.9 ps  +264.0 ps  +173.9 ps
+Command engine, completion address adds    +580.9 ps  +509.4 ps  +787.5 ps
+Command engine, readback page              +463.6 ps  +670.0 ps  +552.7 ps
+Command engine, any                        +93.0 ps   +35.0 ps   +138.4 ps
+Key extractor                              +664.8 ps  +356.3 ps  +709.5 ps
+Generation unit                            +513.7 ps  +482.9 ps  +508.1 ps
+Resolver                                   +139.2 ps  +405.0 ps  +127.3 ps
+Overflow bank                              +112.9 ps  +170.1 ps  +114.7 ps
+Counters                                   +223.2 ps  +202.5 ps  +263.4 ps
+Scrubber                                   +115.4 ps  +413.8 ps  +100.3 ps
+Register block                             +84.8 ps   +128.8 ps  +88.2 ps
 =========================================  =========  =========  =========
 
-The paths changed by this release now have margin on every build: the
-command engine (the completion unit, `Completion unit`_) has +135 ps or more,
-the scrubber (`Scrubber pick`_) +12.0 ps on build 2, where it missed by
-239.6 ps, and the tree access register +314 ps or more after its scrub flags
-stopped waiting for the corrected flag (below). The counters of the layout
-build are under `Counter read slot`_.
+Two paths missed in the runs on the way to this RTL, and each was fixed in
+the RTL at the first attempt.
+
+Tree level child types
+  Build 2 missed by 11.6 ps at ``child_low_r[22]`` and ``child_carry_r[7]``
+  of level 0 of tree 0, a path that had +117 ps to +146 ps in every earlier
+  run of that build. It started at the one-hot syndrome halves of the
+  content word, which cycle 2 ANDed into the flips of the child type bits.
+  The flips then fed the counts' prefix ORs, which synthesis built as a
+  chain of seven AND-OR gates, and the pick of the child's sum. Cycle 1 now
+  decodes the flip of each of the 16 type bits into a register of its own
+  (``type_flip_r``), so cycle 2 starts from those flops and the stored types.
+  The flips are the same function as before (odd parity and the syndrome
+  naming the bit). In a run of all three builds on this change, build 2
+  went to +45.8 ps and the tree level's cycle 2 to +88.0 ps, and cycle 1,
+  which now ends at ``type_flip_r``, kept +116.4 ps.
+
+Readback page
+  In that same run, build 1 missed by 39.4 ps at ``page_next_r[51]`` of the
+  command engine's executor, which had +527.4 ps in the run before and
+  whose RTL had not changed. Synthesis had built the 52-bit increment of the
+  readback's page number as one ripple chain of 25 AND and OR gates. The
+  executor now adds one with a carry select over three parts of 18, 18 and
+  16 bits (``page_after``), where the carries are AND trees of the lower
+  parts and only pick between a part and the part plus one. A SAT proof in
+  Yosys showed the function equal to the 52-bit increment for every input,
+  the assertion ``a_page_next_current`` compares the two in every
+  simulation, and the engine's unit tests and the readback tests passed on
+  it. The runs in the tables above are of this RTL.
 
 Synthesis trades spare time for area: its log notes that the clock looks
 loose and that it gives slack back for area. The slack of a path after
@@ -131,8 +151,13 @@ ample logic margin come out a few tens of picoseconds from zero. Two runs
 of build 2 in this release differed only in the counters, the tree's access
 register and the command engine's fetch unit, and between them the
 scrubber went from -110.1 ps to +12.0 ps and cycle 2 of a tree level from
-+134.5 ps to -11.6 ps. We have not tried a synthesis setting that keeps a
-margin on the ideal-clock figure.
++134.5 ps to -11.6 ps. The last two runs of the default build differed only
+in the executor's page add, and between them cycle 2 of a tree level went
+from +93.4 ps to +23.1 ps. The readback page miss above came the same way.
+We have not tried a synthesis setting that keeps a margin on the
+ideal-clock figure, so a change anywhere in the block can still move one of
+today's paths below zero, and ``make synth`` on all three builds must be run
+again after every RTL change.
 
 Scrub report. ``cla_gen`` hands finished scrubs back to the scrubber in
 round-robin order over the units. It kept the last reported unit in
