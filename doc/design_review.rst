@@ -213,12 +213,11 @@ below is of the RTL of this release.
    * - Run
      - Result
    * - ``make synth`` (row 4)
-     - Passed on the default build: +40.4 ps with ideal clocks and +42 ps by
-       the layout estimate, 1,360,977 cells. The three cycles of a tree
-       level have +94.7, +40.4 and +238.8 ps, and those of a bucket stage
-       +204.2, +358.2 and +177.2 ps. Build 1 of the largest build's paths
-       passes (+99.6 ps), and build 2 misses by 11.6 ps in cycle 2 of a
-       tree level, which the README lists as a known issue.
+     - Passed on the default build: +23.1 ps with ideal clocks and +4 ps by
+       the layout estimate, 1,358,498 cells. The three cycles of a tree
+       level have +48.3, +23.1 and +200.4 ps, and those of a bucket stage
+       +270.7, +449.7 and +171.0 ps. Builds 1 and 2 of the largest build's
+       paths pass too (+35.0 ps and +62.0 ps with ideal clocks).
    * - ``make release``, ``ecc_scrub_rate`` (row 3)
      - Passed in 266 s: 200,000 keys on every cycle with the scrubber
        running, no input stall and no result bubble.
