@@ -944,15 +944,14 @@ Last run
 ^^^^^^^^
 
 The last run was ``make release JOBS=2`` on the RTL of this release, on an
-eight-core machine whose other cores ran ``make coverage``, three
-full-size synthesis runs and ``.ci/run`` at the same time (load average 10
-to 16). The wall time of a part is the one its runner printed, and that of
-a test includes the compile of its testbench where it was the first to
-need it. Part 4, the list of the largest corner build, was stopped while
-its testbench compiled, because it could not end in the time left and its
-cores went to ``make coverage``. Parts 5 to 8 then ran on their own, one
-after another, each with the build and the test list that ``make release``
-gives it, with ``JOBS=1``.
+eight-core machine that also ran ``make coverage``, full-size synthesis,
+the layout, ``.ci/run`` and other simulations (load average 20 to 30). The
+wall time of a part is the one its runner printed, and that of a test
+includes the compile of its testbench where it was the first to need it.
+Parts 1 to 3 ran in that run, which was then stopped at the start of part
+4, because the list of the largest corner build cannot end in the time of a
+session. Part 4 and parts 5 to 8 then ran on their own, with the build and
+the test list that ``make release`` gives each, with ``JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -969,34 +968,37 @@ gives it, with ``JOBS=1``.
        overflow entries)
    * - 2
      - Passed, 9 of 9
-     - 988 s
+     - 849 s
      - See the next table
    * - 3
      - Passed, 79 of 79 (unit tests that repeat the default run skipped)
-     - 599 s
+     - 370 s
      - Latency 96 cycles, no stall or bubble over 20,000 keys, write gap at
        most 115 cycles (114 at ``UPD_SHARE = 16``), ``CTR_RD`` in 36, 150
        and 153 cycles (idle, keys in 119 of 120 cycles, keys on every
        cycle)
    * - 4
-     - Not run, stopped while its testbench compiled
-     - none
-     - None on this RTL
+     - Stopped when the session's time ran out, after 5 of its 85 tests had
+       ended, all passed
+     - not printed
+     - ``throughput_200k`` (20,000 keys), ``random_lookup``,
+       ``host_write_rate_seed30``, ``ecc_lookup_single`` and
+       ``tree_malformed`` passed
    * - 5
      - Passed, 75 of 75 (``ovf_directed`` left out by the list)
-     - 162 s
+     - 286 s
      - Latency 34 cycles, write gap at most 66 cycles
    * - 6
      - Passed, 60 of 60
-     - 480 s
+     - 857 s
      - Latency 64 cycles, write gap at most 86 cycles
    * - 7
      - Passed
-     - 31 s
+     - 126 s
      - Latency 63, FIFO depth 128, no stall or bubble over 30,000 keys
    * - 8
      - Passed
-     - 35 s
+     - 120 s
      - Latency 60, FIFO depth 64, no stall or bubble over 30,000 keys
 
 ``ovf_directed`` now passes on the ``min`` build of part 5 too, but the
@@ -1005,26 +1007,26 @@ list still leaves it out.
 =======================  =============================  ====  =======  =========  =====================================
 Test                     Short form in CI               Seed  Result   Wall time  Figures
 =======================  =============================  ====  =======  =========  =====================================
-``ecc_scrub_pass``       None                           88    Passed   231 s      Scrub pass in 1,966,077 cycles with
+``ecc_scrub_pass``       None                           88    Passed   216 s      Scrub pass in 1,966,077 cycles with
                                                                                   keys in 119 of 120 cycles (bound
                                                                                   4,318,528)
-``ecc_scrub_part``       ``ecc_scrub_part_early``       91    Passed   233 s      Both copies of the counter pair
+``ecc_scrub_part``       ``ecc_scrub_part_early``       91    Passed   288 s      Both copies of the counter pair
                                                                                   corrected at 184,630 and 1,167,475
                                                                                   cycles, 1,537 parser stall cycles
-``ecc_scrub_words``      ``ecc_scrub_words_early``      83    Passed   358 s      Idle pass of 168,616 words in
+``ecc_scrub_words``      ``ecc_scrub_words_early``      83    Passed   217 s      Idle pass of 168,616 words in
                                                                                   250,111 cycles (bound 1,368,928),
                                                                                   second pass 252,162 cycles
-``ecc_scrub_rate``       ``ecc_scrub_rate_short``       85    Passed   266 s      No stall or bubble over 200,000 keys
+``ecc_scrub_rate``       ``ecc_scrub_rate_short``       85    Passed   171 s      No stall or bubble over 200,000 keys
                                                                                   with the scrubber running
-``ecc_scrub_race``       ``ecc_scrub_race_early``       87    Passed   196 s      4 host writes with the scrubber
+``ecc_scrub_race``       ``ecc_scrub_race_early``       87    Passed   186 s      4 host writes with the scrubber
                                                                                   within two words, none timed out
-``scrub_action_race``    ``scrub_action_race_short``    92    Passed   182 s      24 races on action records, the host
+``scrub_action_race``    ``scrub_action_race_short``    92    Passed   118 s      24 races on action records, the host
                                                                                   first in 10 and the scrubber in 14
-``scrub_window_sweep``   ``scrub_window_sweep_short``   93    Passed   143 s      14 action and 11 visibility races,
+``scrub_window_sweep``   ``scrub_window_sweep_short``   93    Passed   111 s      14 action and 11 visibility races,
                                                                                   every offset from 3 to two past the
                                                                                   scrub's return
-``soak_mix_long``        ``soak_mix``                   103   Passed   216 s      No mismatch
-``soak_mix_seed2``       None                           102   Passed   75 s       No mismatch
+``soak_mix_long``        ``soak_mix``                   103   Passed   277 s      No mismatch
+``soak_mix_seed2``       None                           102   Passed   58 s       No mismatch
 =======================  =============================  ====  =======  =========  =====================================
 
 A unit test whose testbench top takes none of the parameters that differ from
