@@ -1425,11 +1425,109 @@ endtask
 localparam int RACE_SPACING = BUCKETS < 256 ? (BUCKETS - 1) / 3 : 64;
 localparam int RACE_LIVE_CYCLES = BUCKETS < 256 ? 1000 : 2000;
 
-// Cycles for the walk to reach a visibility word of generation 0 from the
-// start of the pass. Slot stage 0, which every key reads, gives one free cycle
-// in 120, the other stages one scrub round trip a word. On the build of 20
-// levels and 16 stages the walk reached bucket 0 after about 734,000 cycles.
+// Bound of the waits of ecc_scrub_race_early, whose targets come early in
+// the walk of bucket unit 0
 localparam longint RACE_WAIT = longint'(BUCKETS) * (120 + 16 * BUCKET_STAGES) + 100000;
+
+// Pace of the walk under the test's keys. A word of a memory that every key
+// reads takes one key gap, which comes once in 120 cycles. A word of a memory
+// that keys leave free takes a scrub round trip of about 9 cycles, plus up to
+// one turn of the units for its offer and one for its hand-back. The units
+// are the trees, the bucket units, the actions, the counters and the bank.
+localparam int RACE_UNITS = 2 * NUM_TREES + 3;
+localparam int RACE_GAP_WORD = 120;
+localparam int RACE_FREE_WORD = 9 + 2 * RACE_UNITS;
+
+// Longest waits, with a quarter added as margin. Ahead of bucket 0 the walk
+// of bucket unit 0 passes slot stage 0, which every key reads, and the masked
+// stages. From one target to the next it passes RACE_SPACING visibility words
+// of generation 0 and the write-back of the corrected target. Both visibility
+// memories are read with stage 0, so we count those words at the key gap too.
+localparam longint RACE_WAIT_FIRST = 5 * (longint'(BUCKETS) * RACE_GAP_WORD +
+    longint'(BUCKETS) * (BUCKET_STAGES - 1) * RACE_FREE_WORD) / 4;
+localparam longint RACE_WAIT_NEXT = 5 * longint'(RACE_SPACING + 1) * RACE_GAP_WORD / 4;
+
+// Words ahead of the aim from which the walk is timed
+localparam int RACE_APPROACH = 16;
+
+int race_walk_trace;
+
+// Place of a word in the walk of bucket unit 0 (slot stages, then visibility
+// of generation 0 and 1), or -1 for a word of another unit
+function automatic int race_walk_place(bit [31:0] position);
+  if (position[27:24] != 0) return -1;
+  if (int'(position[31:28]) == TBL_SLOT)
+    return int'(position[20:16]) * BUCKETS + int'(position[15:0]);
+  if (int'(position[31:28]) == TBL_VIS)
+    return (BUCKET_STAGES + int'(position[21])) * BUCKETS + int'(position[15:0]);
+  return -1;
+endfunction
+
+function automatic longint race_memory_pace(int place);
+  return place < BUCKETS || place >= BUCKET_STAGES * BUCKETS ? RACE_GAP_WORD : RACE_FREE_WORD;
+endfunction
+
+// SCRUB_POS shows the walk of bucket unit 0 only in its turn. On a build of
+// eight trees that is a few cycles in each word, while the other trees
+// still walk, and reads miss most words. So we read without a pause, keep
+// the furthest word seen, and once the walk is seen within RACE_APPROACH words
+// of the aim we time the rest at its pace over the words seen since then
+// (the pace of its memory while they span fewer than four words). The walk
+// seen past the target ends the wait without the aim.
+task automatic race_approach(input int aim, input int target, input longint limit, output bit found,
+                             output string how);
+  int first;
+  int last;
+  longint first_cycle;
+  longint last_cycle;
+  longint start;
+  bit [31:0] position;
+  int place;
+  longint pace;
+  found = 1'b0;
+  how   = "";
+  first = -1;
+  last  = -1;
+  start = tb_env::cycle;
+  while (tb_env::cycle - start < limit) begin
+    @(posedge clk);
+    csr_read(CSR_SCRUB_POS, position);
+    place = race_walk_place(position);
+    if (place > target) begin
+      how = $sformatf("walk seen at place %0d, past the target at %0d (last seen %0d)", place,
+                      target, last);
+      return;
+    end
+    if (place > last) begin
+      last = place;
+      last_cycle = tb_env::cycle;
+      if (first < 0 && place >= aim - RACE_APPROACH) begin
+        first = place;
+        first_cycle = last_cycle;
+      end
+      if (race_walk_trace > 0) begin
+        race_walk_trace--;
+        $display("ecc_scrub_race: cycle %0d SCRUB_POS %08h, place %0d", tb_env::cycle, position,
+                 place);
+      end
+    end
+    if (last >= aim) begin
+      found = 1'b1;
+      how   = $sformatf("walk seen at place %0d", last);
+      return;
+    end
+    if (first >= 0) begin
+      pace = last - first >= 4 ? (last_cycle - first_cycle) / (last - first) :
+          race_memory_pace(last);
+      if (last + (tb_env::cycle - last_cycle) / pace >= aim) begin
+        found = 1'b1;
+        how   = $sformatf("walk timed from place %0d at %0d cycles a word", last, pace);
+        return;
+      end
+    end
+  end
+  how = $sformatf("walk last seen at place %0d", last);
+endtask
 
 function automatic void race_rules(bit vis[4], ref tb_rule rules[$]);
   rules.delete();
@@ -1502,6 +1600,9 @@ task automatic test_ecc_scrub_race();
   fork
     ecc_feed(all, 4500);
   join_none
+  if (!$value$plusargs("RACE_TRACE=%d", race_walk_trace)) race_walk_trace = 0;
+  $display("ecc_scrub_race: waits of %0d cycles for bucket 0 and %0d for the next targets",
+           RACE_WAIT_FIRST, RACE_WAIT_NEXT);
   csr_write(CSR_SCRUB_CTRL, 32'h1);
 
   near = 0;
@@ -1509,33 +1610,32 @@ task automatic test_ecc_scrub_race();
   for (int target = 0; target < 4; target++) begin
     int lead;
     int word;
-    bit [31:0] position;
+    int place;
+    longint limit;
     bit found;
+    string how;
     longint start;
     word  = RACE_SPACING * target;
     lead  = $urandom_range(2);
+    place = BUCKET_STAGES * BUCKETS + word;
+    limit = target == 0 ? RACE_WAIT_FIRST : RACE_WAIT_NEXT;
 
     // Wait for the scrubber to come within a few words of the target
-    found = 1'b0;
     start = tb_env::cycle;
-    while (!found && tb_env::cycle - start < RACE_WAIT) begin
-      repeat (4) @(posedge clk);
-      csr_read(CSR_SCRUB_POS, position);
-      found = int'(position[31:28]) == TBL_VIS && position[27:24] == 0 && position[21] == 1'b0 &&
-          int'(position[15:0]) <= word && int'(position[15:0]) >= word - lead;
-    end
+    race_approach(place - lead, place, limit, found, how);
     if (found) near++;
     else far++;
     check(found, $sformatf(
-          "ecc_scrub_race: the walk did not reach bucket %0d within %0d cycles", word, RACE_WAIT));
+          "ecc_scrub_race: the walk did not reach bucket %0d within %0d cycles, %s", word, limit, how
+          ));
     repeat ($urandom_range(240)) @(posedge clk);
 
     // The rule hidden in generation 0, live for a while, then back to 1
     vis[0][target] = 1'b0;
     submit_text($sformatf("RULE_WR tree=0 stage=0 bucket=%0d vis=0x0 gen=0", word));
     race_commit(vis[0]);
-    $display("ecc_scrub_race: bucket %0d written %0d cycles after the wait began, %s", word,
-             tb_env::cycle - start, found ? "with the scrubber within two words" : "timed out");
+    $display("ecc_scrub_race: bucket %0d written %0d cycles after the wait began, lead %0d, %s",
+             word, tb_env::cycle - start, lead, how);
     ecc_expect_read(TBL_VIS, 0, 0, 0, word, '0, 2'b00, $sformatf(
                     "race %0d, VIS of bucket %0d generation 0", target, word));
     repeat (RACE_LIVE_CYCLES) @(posedge clk);
@@ -1546,8 +1646,7 @@ task automatic test_ecc_scrub_race();
   u_parser.flush();
   wait_drain();
   $display("MEASURE scrub_race_near %0d", near);
-  $display("ecc_scrub_race: %0d writes with the scrubber within two words, %0d timed out", near,
-           far);
+  $display("ecc_scrub_race: %0d writes with the scrubber within two words, %0d without", near, far);
 endtask
 
 // ---------------------------------------------------------------------------
