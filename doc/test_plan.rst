@@ -460,10 +460,11 @@ CI runs the whole list on the default build but the long scrub tests named
 by ``CI_LONG`` in the Makefile, whose short forms run in their place (see
 `Short forms in CI`_), and shorter lists on the other shipped builds and the
 corner builds, as set out in the "Builds in CI" section of "Top-level testbench".
-``make release`` runs the tests of ``CI_LONG`` on the default build. Every test that CI runs passes except
-those listed in ``dv/tests/known_failures.txt``. On the shipped builds it
-lists only ``ecc_scrub_race`` on the ``ipv6`` build of eight trees, which
-CI lints but does not simulate (README, "Known issues").
+``make release`` runs the tests of ``CI_LONG`` on the default build. Every
+test that CI runs passes, and ``dv/tests/known_failures.txt`` lists no
+test. ``ecc_scrub_race`` was listed there for the ``ipv6`` build of eight
+trees, which CI lints but does not simulate, until its wait was fixed (see
+`Scrub and host write race`_).
 
 Not covered yet
 ---------------
@@ -642,15 +643,77 @@ apart, in both generations. A build of fewer than 256 buckets places them a
 third of its buckets apart (0, 21, 42 and 63 on the coverage build). Every
 visibility word of those buckets is stored with a single-bit error. With
 keys in 119 of 120 cycles, ``INTERVAL = 0`` and generation 1 live, the test
-waits for ``SCRUB_POS`` to come within two words of the next target in
-generation 0, waits a random 0 to 240 cycles and rewrites the word from the
-ring to hide the rule. It then commits, keeps generation 0 live for 2,000
+waits for the walk to come within two words of the next target in
+generation 0 (see below), waits a random 0 to 240 cycles and rewrites the
+word from the ring to hide the rule. It then commits, keeps generation 0 live for 2,000
 cycles (1,000 on a build of fewer than 256 buckets, so that the walk has not
 yet passed the next target) and commits back, so that generation 0 stays the
 one the host may write. A readback must show the host's word with no ECC
 flag, and every lookup of generation 0 after the write must miss where the
 rule was. A scrub write-back that landed after the host write would bring
 back the old corrected word, and both checks would fail.
+
+The targets lie in the walk of bucket unit 0, which takes every slot stage
+in turn and then the visibility words of generation 0. The other units walk
+side by side with it, so the distance to a target depends only on that
+walk and on its pace, which section "Scrubbing" of the interface
+specification gives. A word of a memory that every key reads takes one key
+gap, once in 120 cycles: slot stage 0 and both visibility memories, which
+are read with stage 0. A word of a masked stage takes a scrub round trip of
+about 9 cycles, plus up to ``NUM_UNITS`` cycles for its offer and as many
+for its hand-back, where ``NUM_UNITS = 2 * NUM_TREES + 3``. The test waits
+at most 5/4 of that for each target:
+
+* bucket 0: ``BUCKETS * 120 + BUCKETS * (BUCKET_STAGES - 1) * (9 + 2 *
+  NUM_UNITS)``;
+* every later target: ``(spacing + 1) * 120``, the visibility words
+  between two targets and the write-back of the corrected one.
+
+The bounds, and the cycle at which seed 87 wrote bucket 0 after the start
+of the scrubber:
+
+===============================  ==============  ===========  ==============
+Build                            Bucket 0 bound  Next bound   Bucket 0
+                                                              written
+===============================  ==============  ===========  ==============
+Default                          647,040         9,750        269,968
+``ipv6``, eight trees            431,040         9,750        153,461
+One tree, 20 levels, 16 stages   1,555,200       9,750        736,418
+===============================  ==============  ===========  ==============
+
+``SCRUB_POS`` shows the walk of one unit only in that unit's turn. We logged
+it with reads back to back over a whole pass of the test's table and keys,
+with a form of the test that did nothing else (``make test
+TESTS=ecc_scrub_race`` and the build's parameters, not kept). On the default
+build every visibility word of generation 0 was seen, for about 4 to 19
+cycles of its 120. On the ``ipv6`` build of eight trees, where seven trees
+that keys leave idle were still walking, only 267 of the 768 words were
+seen, for a few cycles each, and up to 11 in a row were missed. The earlier
+form of the test read every eight cycles or so and asked for a word in a
+window of one to three words, so it missed bucket 64 there, and the walk's
+next visit comes a whole pass later. A pass took 1,966,247 cycles on both
+builds, set by the counters' 16,384 words at one key gap each (the longest
+other walk was tree 0's, 1,145,394 cycles on the ``ipv6`` build).
+
+The test therefore reads ``SCRUB_POS`` without a pause and keeps the
+furthest word of bucket unit 0 that it has seen. Once the walk is seen
+within 16 words of the aim (the target less a random 0 to 2 words), it
+times the rest from the pace over the words seen since, or from the pace of
+the memory while they span fewer than four words, unless it sees the aim
+first. It fails when the walk is seen past the target before the aim is
+reached, and when the bound above runs out. It writes the target in both
+cases, so that the data checks still run. ``+RACE_TRACE=<n>`` prints the
+first ``n`` new words of the walk that it sees.
+
+This form ran on seeds 87, 501 and 502 on each of the three builds, the
+other seeds each from a list of its own as below, with ``make test
+TEST_LIST=<list> TESTS=<name> JOBS=1`` and the build's parameters. All nine
+passed and wrote every target within two words of the walk (``MEASURE
+scrub_race_near 4``). The later targets were written 5,247 to 5,722 cycles
+into their waits. On the default and 20-level builds the walk was seen at
+every aim. On the ``ipv6`` build 10 of the 12 writes were timed from the
+pace, 119 to 121 cycles a word in the visibility words and 9 in the last
+slot stage.
 
 The list runs the test on seed 87. For the finding below we ran further
 seeds, each from a list of its own that holds the test's line under that
