@@ -157,8 +157,9 @@ read as zero. ``WIDTH = 0`` gives a zero field. Registers of fields beyond
 the layout's field count exist and are ignored. After reset every profile is
 the identity: field ``f`` takes ``WIDTH`` equal to its layout width and
 ``OFFSET`` equal to its offset in the key, so the header vector's low bits
-are the key. A profile write takes effect for keys accepted from the second
-cycle after the write response; keys in between may see either value.
+are the key. A profile write taken at edge ``w`` (``o_csr_awready`` and
+``o_csr_wready`` high) applies to keys accepted from edge ``w + 2`` on, and
+keys accepted up to edge ``w + 1`` use the old value.
 
 Results
 ~~~~~~~
@@ -269,7 +270,8 @@ field matches:
 The best rule is the candidate with the lowest ``{prio, rule_id}`` (a lower
 priority number wins, a lower rule id breaks a tie) over every slot of every
 tree. If two trees offer the same ``{prio, rule_id}``, the lower tree number
-supplies the action index.
+supplies the action index. Within one bucket the lower stage supplies the
+action index.
 
 Overflow bank
 ~~~~~~~~~~~~~
@@ -330,7 +332,9 @@ lookup (unless the lookup also met an uncorrectable or malformed word) and
 writes a ``LOOKUP_CORR`` entry (see `Error log`_). The log entry
 and the per-table counts name the first uncorrectable or malformed word the
 lookup met (in the lowest-numbered tree that had one, the bank after the
-trees), else the first corrected one.
+trees), else the first corrected one. Among words read together, a node's
+content comes before its base, a bucket's VIS word before its slots, and an
+overflow entry's slot word before its visibility bits.
 
 The location of a malformed word is the root (table ``ROOT``, stage and index
 0) for a bad root; the node content (``NODE``) for ``cuts = 0``, a used
@@ -366,10 +370,11 @@ a ``CTR_RD`` returns or in the counter after it. Hits of keys in flight while
 the ``CTR_RD`` executes may fall on either side, and the two copies may be
 read at different points. Reads do not wait for the write interlock. A
 ``CTR_RD`` needs a free slot of each copy. The update share forces a pair of
-adjacent slots while it waits, so it completes within about ``UPD_SHARE +
-LATENCY`` cycles even when keys arrive on every cycle, since the forced pair
-reaches the counters with the keys (see `Update share`_). With ``UPD_SHARE =
-0`` it waits for gaps of both parities in the key stream.
+adjacent slots while it waits, and the forced pair reaches the counters with
+the keys (see `Update share`_). A ``CTR_RD`` with no earlier operation
+outstanding offers its completion write within ``UPD_SHARE + LATENCY + 16``
+cycles of the last beat of its descriptor fetch, even when keys arrive on
+every cycle. With ``UPD_SHARE = 0`` it waits for gaps of both parities in the key stream.
 
 An uncorrectable counter word met by a lookup restarts that copy from this
 hit (packet count 1, byte count the packet length), returns ``hit = 1``, sets
@@ -378,8 +383,7 @@ the result's ``error`` bit without changing ``match``, ``rule_id`` or
 uncorrectable copy adds zero for that copy, writes it to zero and completes
 with ``ecc_uncorrectable`` set and one ``READ_ECC`` log entry (stage 2),
 counted once in ``ECC_UNCORR_CNT`` and ``ECC_UNCORR_T``, whether one copy or
-both were uncorrectable; ``ecc_corrected`` is then undefined. A corrected copy
-is written back corrected in both cases. A ``COUNTER_ECC`` lookup counts in
+both were uncorrectable. A corrected copy is written back corrected in both cases. A ``COUNTER_ECC`` lookup counts in
 ``ECC_UNCORR_CNT``. A ``TBL_RD`` of one copy is a read-modify-write with no
 change: a corrected word is written back corrected and an uncorrectable one
 is left as it is.
@@ -642,9 +646,11 @@ Bits           Field               Meaning
 ``[15:0]``     desc_index          Ring index of the descriptor
 ``[23:16]``    opcode              Its opcode
 ``[31:24]``    status              See below
-``[32]``       ecc_corrected       ``TBL_RD``: a bit was corrected and the
-                                   word is not uncorrectable
-``[33]``       ecc_uncorrectable   ``TBL_RD``: the word is uncorrectable
+``[32]``       ecc_corrected       ``TBL_RD`` or ``CTR_RD`` (either copy):
+                                   a bit was corrected and the word is not
+                                   uncorrectable
+``[33]``       ecc_uncorrectable   ``TBL_RD`` or ``CTR_RD`` (either copy):
+                                   the word is uncorrectable
 ``[39:34]``    reserved            Zero
 ``[79:40]``    packets             ``CTR_RD`` sum of packets, else zero
 ``[127:80]``   bytes               ``CTR_RD`` sum of bytes, else zero
@@ -795,6 +801,9 @@ none of these outstanding shows ``BUSY`` clear. Kept completions alone do
 not hold ``BUSY``.
 ``SAVED_CPL`` reads zero while no completion is kept.
 ``INT_STATUS.LOG`` is set whenever an entry enters the error log.
+``ECC_CORR`` (``ECC_UNCORR``) is raised by every lookup or read counted in
+``ECC_CORR_CNT`` (``ECC_UNCORR_CNT``) and by every scrub report of a
+corrected (uncorrectable) word.
 ``ECC_CORR_T`` and ``ECC_UNCORR_T`` count every report of a word, whether a
 lookup, a readback or a scrub made it; a lookup reports at most one word (see
 `Malformed tables`_). A malformed tree is not an ECC error and counts in
@@ -890,15 +899,17 @@ Code   Name               Source and meaning
 0x31   ``SCRUB_ECC``      Scrubber: uncorrectable word, left as it is
 =====  =================  ===================================================
 
-A descriptor entry carries the tree and table it addresses. AXI error entries
-carry only the code and ``desc_index``, and only the first AXI error of a
+A descriptor entry carries the descriptor's tree, stage and index, its gen
+for a per-generation table, and the table it addresses (``NODE`` or ``SLOT``
+when ``write_a`` is set). AXI error entries carry only the code and ``desc_index``, and only the first AXI error of a
 halt is logged. Every ECC entry carries the location of its word: tree,
 table, stage (the level, the bucket stage, or the counter copy with 2 for a
 ``CTR_RD``), ``gen`` for the per-generation tables (``BASE``, ``ROOT``,
 ``VIS``, and an overflow entry met by a lookup, whose key's generation it
 gives), index and syndrome. A scrub of an overflow entry checks the slot word
-and both visibility bits as one word and reports generation 0. Readback
-entries also carry ``desc_index``. Action and counter entries carry
+and both visibility bits as one word and reports generation 0. A readback of
+an overflow entry is reported as a scrub of it is, with stage and
+generation 0. Readback entries also carry ``desc_index``. Action and counter entries carry
 tree 0, and overflow entries tree ``NUM_TREES``. A lookup
 adds at most one entry, chosen in this order: search error, action error,
 counter error, corrected word. Entries of corrected words (``LOOKUP_CORR``,
@@ -921,8 +932,8 @@ An entry is dropped, and sets ``OVERFLOW`` and ``INT_STATUS.LOG_OVF``, when:
 For example, if the engine, a lookup and the scrubber each report in one
 cycle, the engine's entry enters in that cycle, the lookup entry in the
 next and the scrub entry in the one after, unless newer lookup entries keep
-coming. A second lookup entry in the next cycle is dropped, because the
-first one still waits.
+coming. A second lookup entry in the next cycle takes the holding register as
+the first one leaves it.
 
 
 ``STATUS.HALT_CODE`` holds the log code of the halt's cause.
@@ -1010,8 +1021,12 @@ While ``i_rst_n`` is low, every register takes its reset value, ``C`` is 0,
 every root is invalid, and no port accepts a transfer: ``o_key_tready``,
 ``o_csr_awready``, ``o_csr_wready``, ``o_csr_arready``, ``o_res_tvalid``,
 ``o_axi_awvalid``, ``o_axi_wvalid`` and ``o_axi_arvalid`` are low.
+``i_rst_n`` is the reset of the host memory port and of the CSR port: their
+far sides must be reset with it, so that no response to a request made
+before the reset arrives after it.
 
-In the first cycle after reset the CSR port answers. Every table unit clears
+The CSR port answers from the first cycle after reset: it can take a request
+from edge 0 on (edge 0 as defined in `Counters`_). Every table unit clears
 its SRAMs (and the overflow bank its entries) to zero data with good check
 bits, all in parallel. This takes one cycle per word of the build's deepest
 memory plus a few: 8,192 cycles plus a few on the default build, and 24,576
@@ -1055,11 +1070,14 @@ Concurrent requests
        completions follow the read's, in ring order,
        each exactly once. The read's sum may include
        hits of keys of the new generation.
-   * - Profile or ``DEFAULT_ACTION`` write and keys
-     - Takes effect within two cycles; the order with
-       keys in flight is free.
-   * - ``FAIL_ACTION`` write and error results
-     - Same as above.
+   * - Profile write and keys
+     - See `Key profiles`_.
+   * - ``DEFAULT_ACTION``, ``FAIL_ACTION`` or
+       ``FAIL_COUNTER`` write and results
+     - A write taken at edge ``w`` applies to keys
+       accepted from edge ``w + 2`` on and to no result
+       counted at edge ``w`` or earlier; results in
+       between may show either value.
    * - Doorbell and fetch
      - The new producer index is used from the next
        fetch decision.
