@@ -580,9 +580,12 @@ module cla_bkt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_valid |-> i_acc_op.table_sel inside {TBL_SLOT, TBL_VIS});
 
+  // A write of the visibility word alone reaches no slot RAM, and its stage is free
   a_op_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_acc_valid && i_acc_op.table_sel == TBL_SLOT |-> 32'(i_acc_op.stage) < BUCKET_STAGES);
+      i_acc_valid && i_acc_op.table_sel == TBL_SLOT &&
+      (i_acc_op.write_a || i_acc_op.read || i_acc_op.scrub) |->
+      32'(i_acc_op.stage) < BUCKET_STAGES);
 
   a_op_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
