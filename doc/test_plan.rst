@@ -49,8 +49,10 @@ Update share and write rate            ``gen_share``, ``host_write_rate``,      
                                                                                        completions kept in ring order
 Table access under traffic             ``tree_access_under_traffic``,                  Operations waiting for a free cycle,
                                        ``bkt_access_under_traffic``, ``res_random``,   visibility readbacks and scrubs that
-                                       ``bkt_random``                                  meet lookups of their generation,
-                                                                                       each behind a visibility write
+                                       ``bkt_random``, ``bkt_vis_stage``               meet lookups of their generation,
+                                                                                       each behind a visibility write, and
+                                                                                       visibility writes whose stage field
+                                                                                       names no slot RAM
 ECC and malformed tables               ``finding11_malformed``, ``tree_ecc``,          Single and double errors in node,
                                        ``tree_malformed``, ``bkt_ecc``,                slot and action words, flips of the
                                        ``upd_read_ecc``, ``common_ecc``,               low index bits of base words, every

@@ -1,10 +1,11 @@
 // Unit testbench of the bucket unit
 //
-// +TEST selects bkt_random, bkt_ecc, bkt_access_under_traffic or bkt_scrub. The reference
-// model keeps its own copy of every slot and visibility word and checks each
-// lookup by a linear pass over the selected slots of its bucket, following the
-// slot layout and match rules of the interface specification. Stimulus is
-// driven and outputs are sampled on the falling edge.
+// +TEST selects bkt_random, bkt_ecc, bkt_access_under_traffic, bkt_scrub or
+// bkt_vis_stage. The reference model keeps its own copy of every slot and
+// visibility word and checks each lookup by a linear pass over the selected
+// slots of its bucket, following the slot layout and match rules of the
+// interface specification. Stimulus is driven and outputs are sampled on the
+// falling edge.
 module cla_bkt_tb
   import cla_pkg::*;
   import cla_match_pkg::*;
@@ -1059,6 +1060,36 @@ module cla_bkt_tb
     repeat (LAT + 2) @(negedge clk);
   endtask
 
+  // Visibility writes whose stage field names no slot RAM: the first stage
+  // past the last, the largest value of the field and any between. The op
+  // carries a random slot word, so a slot RAM that took it would no longer
+  // match the model.
+  task automatic test_vis_stage();
+    int b;
+    int stage;
+    bit gen;
+    populate(16, INJECT_NONE);
+    load_percent = 90;
+    full_mask_percent = 50;
+    traffic_on = 1'b1;
+    for (int n = 0; n < 24; n++) begin
+      b = used_buckets[$urandom_range(used_buckets.size()-1)];
+      gen = 1'($urandom);
+      case (n % 3)
+        0: stage = BUCKET_STAGES;
+        1: stage = (1 << LEVEL_W) - 1;
+        default: stage = $urandom_range((1 << LEVEL_W) - 1, BUCKET_STAGES);
+      endcase
+      write_rule(stage, b, 1'b0, 1'b1, gen, random_slot(), random_vis(), INJECT_NONE);
+      read_vis(gen, b);
+      read_vis(!gen, b);
+      for (int s = 0; s < int'(BUCKET_STAGES); s++) read_slot(s, b);
+    end
+    traffic_on = 1'b0;
+    repeat (LAT + 2) @(negedge clk);
+    run_traffic(3000, 75, 30);
+  endtask
+
   initial begin
     int seed;
     checks = 0;
@@ -1091,6 +1122,7 @@ module cla_bkt_tb
       "bkt_ecc": test_ecc();
       "bkt_access_under_traffic": test_access_under_traffic();
       "bkt_scrub": test_scrub();
+      "bkt_vis_stage": test_vis_stage();
       default: $fatal(1, "cla_bkt_tb: unknown test %s", test_name);
     endcase
 
