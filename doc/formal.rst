@@ -108,15 +108,15 @@ Set                     Properties                              Engine          
                         write`_.
 ``scrub_tree_leaf``     As above, for a leaf word               bounded, 20 cycles  Passed, 44 s
                                                                 (``abc bmc3``)
-``scrub_bkt_stage0``    As above, for a slot of bucket stage 0  bounded, 10 cycles  Passed, 36 s
+``scrub_bkt_stage0``    As above, for a slot of bucket stage 0  bounded, 10 cycles  Passed, 21 s
                         and both visibility words of its        (``abc bmc3``)
                         bucket
-``scrub_bkt_stage1``    As above, for a slot of stage 1         bounded, 10 cycles  Passed, 42 s
+``scrub_bkt_stage1``    As above, for a slot of stage 1         bounded, 10 cycles  Passed, 23 s
                                                                 (``abc bmc3``)
 ``scrub_tree_race``     A write-back of each watched tree word  cover (yices)       Reached, 28 s
                         while a host write of the same word
                         waits, at cycle 9
-``scrub_bkt_race``      As above, for the bucket unit, at       cover (yices)       Reached, 12 s
+``scrub_bkt_race``      As above, for the bucket unit, at       cover (yices)       Reached, 11 s
                         cycle 8
 ``scrub_ctr``           A copy of a watched counter holds the   bounded, 16         Passed, 224 s
                         hits counted in it since its last       cycles (``abc
@@ -333,14 +333,17 @@ simulation of the SVA forms checks the same rule on the real decoders
 
 The harness drives the unit's own ports. Ops arrive only while the unit is
 ready, one at a time, with the legal fields that the unit asserts on its
-inputs: a table of the unit, a stage and index inside it, exactly one of
-read, write and scrub, and no injected error. A cancel may come in any
-cycle. Reset may come in any cycle, and the memory clear may end in any
-cycle (its counter is cut free). Lookups are free: in the tree the walk into
-every level and into the leaf is cut free, so a lookup reads any index of
-its level's SRAM in any cycle after the clear, and the bucket unit takes any
-tree output after the clear. The words of the SRAMs that a set does not
-watch are free.
+inputs: a table of the unit, a word inside it, exactly one of read, write
+and scrub, and no injected error. Only the fields that address the word are
+held in range. A root or leaf op of the tree and a visibility op of the
+bucket unit carry any stage, and a root op any index, as the command engine
+sends them (a ``RULE_WR`` of the visibility word alone is a slot op that
+writes no slot). A cancel may come in any cycle. Reset may come in any
+cycle, and the memory clear may end in any cycle (its counter is cut free).
+Lookups are free: in the tree the walk into every level and into the leaf is
+cut free, so a lookup reads any index of its level's SRAM in any cycle after
+the clear, and the bucket unit takes any tree output after the clear. The
+words of the SRAMs that a set does not watch are free.
 
 The RAMs are ``formal/cla_ram_sp_upset.sv``, a stand-in with the wrapper's
 name and ports that keeps its words in flops, so it is built at small depths.

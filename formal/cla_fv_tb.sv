@@ -550,6 +550,10 @@ module cla_fv_tb;
     end else begin
       sb_op.scrub = 1'b1;
     end
+    // A visibility op may carry any stage
+    if (chance(30) && !sb_op.write_a && (sb_op.table_sel == TBL_VIS || sb_op.write_b)) begin
+      sb_op.stage = LEVEL_W'($urandom);
+    end
     for (int w = 0; w < 8; w++) sb_op.data_a[w*32+:32] = $urandom;
     sb_op.data_b = {$urandom, $urandom};
     sb_cancel = chance(10);

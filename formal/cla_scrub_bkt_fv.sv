@@ -30,12 +30,14 @@ module cla_scrub_bkt_fv
 
   assign rst_n = started_r && i_rst_n;
 
-  // Legal ops, as cla_gen sends them to a bucket unit
+  // Legal ops, as cla_gen sends them to a bucket unit. The stage counts only
+  // for an op that reaches a slot RAM.
   function automatic logic op_legal(input acc_op_t op);
     return op.inject == INJECT_NONE && 32'(op.index) < BUCKETS &&
         2'(op.read) + 2'(op.write_a || op.write_b) + 2'(op.scrub) == 2'd1 &&
         (op.table_sel == TBL_VIS ? !op.write_a :
-         op.table_sel == TBL_SLOT && 32'(op.stage) < BUCKET_STAGES);
+         op.table_sel == TBL_SLOT &&
+         (32'(op.stage) < BUCKET_STAGES || !(op.write_a || op.read || op.scrub)));
   endfunction
 
   // Bucket unit
