@@ -353,6 +353,37 @@ module cla_upd_exec
             low + 18'd1};
   endfunction
 
+  // Location of the word a read reports, from the table kind. Fields that
+  // the table does not have are ignored by the checks, so they may hold
+  // anything and must stay out of the log.
+  logic [        3:0] word_tree;
+  logic [LEVEL_W-1:0] word_stage;
+  logic               word_gen;
+  logic [       15:0] word_index;
+  logic [        3:0] word_tree_r;
+  logic [LEVEL_W-1:0] word_stage_r;
+  logic               word_gen_r;
+  logic [       15:0] word_index_r;
+
+  always_comb begin
+    word_tree  = 4'(hdr_r.tree);
+    word_stage = '0;
+    word_index = hdr_r.index;
+    case (log_table)
+      TBL_NODE, TBL_BASE, TBL_SLOT: word_stage = hdr_r.stage;
+      TBL_ROOT:                     word_index = '0;
+      TBL_ACTION:                   word_tree = '0;
+      TBL_OVF:                      word_tree = 4'(NUM_TREES);
+      TBL_COUNTER: begin
+        word_tree  = '0;
+        word_stage = hdr_r.opcode == OP_CTR_RD ? CTR_BOTH : hdr_r.stage;
+      end
+      default:                      ;
+    endcase
+  end
+
+  assign word_gen = log_table inside {TBL_BASE, TBL_ROOT, TBL_VIS} && hdr_r.gen;
+
   // Descriptor and check registers
   always_ff @(posedge i_clk) begin
     if (state_r == S_IDLE && run && i_desc_valid) begin
@@ -380,6 +411,10 @@ module cla_upd_exec
       is_read_r <= hdr_r.opcode inside {OP_CTR_RD, OP_TBL_RD};
       op_r <= op_build;
       log_table_r <= log_table;
+      word_tree_r <= word_tree;
+      word_stage_r <= word_stage;
+      word_gen_r <= word_gen;
+      word_index_r <= word_index;
       page_next_r <= page_after(hdr_r.rdbk_addr[63:12]);
     end
     if (execute) begin
@@ -405,11 +440,11 @@ module cla_upd_exec
     o_alloc_cpl.status     = status;
     o_alloc_log            = '0;
     o_alloc_log.code       = LOG_READ_ECC;
-    o_alloc_log.tree       = 4'(hdr_r.tree);
+    o_alloc_log.tree       = word_tree_r;
     o_alloc_log.table_sel  = log_table_r;
-    o_alloc_log.stage      = hdr_r.opcode == OP_CTR_RD ? CTR_BOTH : hdr_r.stage;
-    o_alloc_log.gen        = per_gen_table && hdr_r.gen;
-    o_alloc_log.index      = hdr_r.index;
+    o_alloc_log.stage      = word_stage_r;
+    o_alloc_log.gen        = word_gen_r;
+    o_alloc_log.index      = word_index_r;
     o_alloc_log.desc_index = index_r;
   end
 
@@ -430,9 +465,16 @@ module cla_upd_exec
   assign o_busy = state_r != S_IDLE || commits_r != '0;
   assign o_host_pending = state_r != S_IDLE || i_desc_valid;
 
+  // A refused descriptor is logged with its own fields
   always_comb begin
-    o_log = o_alloc_log;
-    o_log.code = log_code_e'(status);
+    o_log            = '0;
+    o_log.code       = log_code_e'(status);
+    o_log.tree       = 4'(hdr_r.tree);
+    o_log.table_sel  = log_table_r;
+    o_log.stage      = hdr_r.stage;
+    o_log.gen        = per_gen_table && hdr_r.gen;
+    o_log.index      = hdr_r.index;
+    o_log.desc_index = index_r;
     if (fetch_error) begin
       o_log            = '0;
       o_log.code       = LOG_FETCH_AXI;
