@@ -148,6 +148,14 @@ Test                   What it checks
                        rounds, with the first ``STATUS`` poll one cycle later in
                        each, and fails on ``HALTED`` together with ``BUSY``,
                        because nothing is outstanding after a fetch error.
+``upd_read_location``  A ``TBL_RD`` of every table and a ``CTR_RD``, each with
+                       junk in the descriptor fields that its word does not
+                       have and each finding a corrected or uncorrectable word.
+                       Every log entry must carry the word's location only
+                       (tree 0 for actions and counters, ``NUM_TREES`` for the
+                       bank, stage 2 for the ``CTR_RD``). A refused ``CTR_RD``
+                       and a refused ``VIS`` readback must be logged with the
+                       descriptor's own tree, stage and index.
 ``upd_ctr_pass``       A counter read held on its side path while the ops behind
                        it run. The generation check follows a ``COMMIT`` whose
                        completion is still held, and a write tagged ``C`` behind

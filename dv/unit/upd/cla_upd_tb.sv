@@ -779,6 +779,53 @@ module cla_upd_tb #(
     return (512'(1) << spec_read_width(t)) - 1;
   endfunction
 
+  // Log entry of a readback or counter read, without code and syndrome. The
+  // location has only the fields that the word's table has. Actions and
+  // counters are in tree 0, the bank in tree NUM_TREES, and a CTR_RD is
+  // stage 2.
+  function automatic log_entry_t spec_read_entry(input desc_hdr_t h, input int unsigned desc_index);
+    log_entry_t entry;
+    entry            = '0;
+    entry.table_sel  = h.opcode == OP_CTR_RD ? TBL_COUNTER : h.table_sel;
+    entry.desc_index = 16'(desc_index);
+    case (entry.table_sel)
+      TBL_NODE, TBL_SLOT: begin
+        entry.tree  = 4'(h.tree);
+        entry.stage = h.stage;
+        entry.index = h.index;
+      end
+      TBL_BASE: begin
+        entry.tree  = 4'(h.tree);
+        entry.stage = h.stage;
+        entry.gen   = h.gen;
+        entry.index = h.index;
+      end
+      TBL_LEAF: begin
+        entry.tree  = 4'(h.tree);
+        entry.index = h.index;
+      end
+      TBL_ROOT: begin
+        entry.tree = 4'(h.tree);
+        entry.gen  = h.gen;
+      end
+      TBL_VIS: begin
+        entry.tree  = 4'(h.tree);
+        entry.gen   = h.gen;
+        entry.index = h.index;
+      end
+      TBL_OVF: begin
+        entry.tree  = 4'(NUM_TREES);
+        entry.index = h.index;
+      end
+      TBL_COUNTER: begin
+        entry.stage = h.opcode == OP_CTR_RD ? 5'd2 : h.stage;
+        entry.index = h.index;
+      end
+      default: entry.index = h.index;
+    endcase
+    return entry;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Host state
   // ---------------------------------------------------------------------------
@@ -1863,6 +1910,121 @@ module cla_upd_tb #(
     check(data[1] == 0, "read ECC must not halt");
   endtask
 
+  // Reads of every table with junk in the descriptor fields that the word
+  // does not have. Each log entry must carry the word's location only, and a
+  // refused descriptor is logged with its own fields.
+  task automatic test_read_location();
+    desc_t reads[$];
+    log_entry_t wanted[$];
+    desc_t d;
+    log_entry_t entry;
+    int unsigned index;
+    longint unsigned rdbk;
+    int unsigned last_level;
+    int unsigned junk_tree;
+    int unsigned junk_stage;
+    int unsigned junk_index;
+    clear_done = 1'b1;
+    ring_setup(32, 32, 0);
+    rdbk = 64'h0000_0007_0000_0000;
+    last_level = NODE_STAGES - 1;
+
+    // Tree, stage and index hold junk unless the table has them. Every read
+    // sets gen, which is junk for the shared tables.
+    for (int t = 0; t <= 8; t++) begin
+      if (t == TBL_OVF && OVF_ENTRIES == 0) continue;
+      junk_tree = $urandom_range(1, 7);
+      junk_stage = $urandom_range(1, 31);
+      junk_index = $urandom_range(1, 16'hFFFF);
+      d = make_read(table_e'(t), junk_tree, junk_stage, junk_index, 1, rdbk + 64 * t);
+      case (t)
+        TBL_NODE, TBL_BASE: begin
+          d.hdr.tree  = 3'(tree_last);
+          d.hdr.stage = 5'(last_level);
+          d.hdr.index = 16'($urandom_range(spec_level_depth(last_level) - 1));
+        end
+        TBL_LEAF: begin
+          d.hdr.tree  = 3'(tree_last);
+          d.hdr.index = 16'($urandom_range(SPEC_LEAVES - 1));
+        end
+        TBL_ROOT: d.hdr.tree = 3'(tree_last);
+        TBL_SLOT, TBL_VIS: begin
+          d.hdr.tree  = 3'(tree_last);
+          d.hdr.index = 16'($urandom_range(spec_buckets() - 1));
+          if (t == TBL_SLOT) d.hdr.stage = 5'(BUCKET_STAGES - 1);
+        end
+        TBL_ACTION: d.hdr.index = 16'($urandom_range(SPEC_ACTIONS - 1));
+        TBL_OVF: d.hdr.index = 16'(OVF_ENTRIES - 1);
+        default: begin
+          d.hdr.stage = 5'd1;
+          d.hdr.index = 16'($urandom_range(SPEC_ACTIONS - 1));
+        end
+      endcase
+      reads.push_back(d);
+    end
+    d = make_counter_read($urandom_range(SPEC_ACTIONS - 1), 1);
+    d.hdr.tree = 3'($urandom_range(1, 7));
+    d.hdr.gen = 1'b1;
+    reads.push_back(d);
+
+    // The first read finds a corrected word, the others uncorrectable ones
+    foreach (reads[i]) begin
+      bit uncorrectable;
+      table_e table_sel;
+      uncorrectable = i != 0;
+      table_sel = reads[i].hdr.opcode == OP_CTR_RD ? TBL_COUNTER : reads[i].hdr.table_sel;
+      entry = spec_read_entry(reads[i].hdr, host_prod);
+      entry.code = uncorrectable ? LOG_READ_ECC : LOG_READ_CORR;
+      entry.syndrome = 8'(8'h31 + 8'(i));
+      wanted.push_back(entry);
+      read_flags_q.push_back('{uncorrectable: uncorrectable, corrected: !uncorrectable,
+                             syndrome: entry.syndrome});
+      check(ref_status(reads[i].hdr, model_gen) == ST_OK, $sformatf(
+            "location read %0d: not a legal descriptor", i));
+      post(reads[i]);
+      expected_cpls[expected_cpls.size()-1].ecc_corrected = !uncorrectable;
+      expected_cpls[expected_cpls.size()-1].ecc_uncorrectable = uncorrectable;
+      expected_events.push_back(make_event(uncorrectable, table_sel));
+    end
+    doorbell();
+    settle("location reads");
+    foreach (wanted[i]) begin
+      check_entry(wanted[i], $sformatf("location read %0d (table %0d)", i, wanted[i].table_sel));
+    end
+    expect_reg(12'h06C, 32'h0, "log empty after the location reads");
+
+    // Refused reads keep tree, stage and index as given
+    reads.delete();
+    d = make_counter_read(SPEC_ACTIONS, 0);
+    d.hdr.tree = 3'($urandom_range(1, 7));
+    reads.push_back(d);
+    reads.push_back(make_read(TBL_VIS, tree_last, $urandom_range(1, 31), spec_buckets(), 1, rdbk));
+    foreach (reads[i]) begin
+      string what;
+      what = $sformatf("refused location read %0d", i);
+      check(ref_status(reads[i].hdr, model_gen) == ST_RANGE, {what, ": not a range error"});
+      index = host_prod;
+      post(reads[i]);
+      doorbell();
+      expect_halt(LOG_DESC_RANGE, index, what);
+      settle(what);
+      entry = '0;
+      entry.code = LOG_DESC_RANGE;
+      entry.tree = 4'(reads[i].hdr.tree);
+      entry.table_sel = reads[i].hdr.opcode == OP_CTR_RD ? TBL_COUNTER : reads[i].hdr.table_sel;
+      entry.stage = reads[i].hdr.stage;
+      entry.gen = entry.table_sel == TBL_VIS && reads[i].hdr.gen;
+      entry.index = reads[i].hdr.index;
+      entry.desc_index = 16'(index);
+      check_entry(entry, what);
+
+      host_prod = index + 1;
+      csr_write(12'h030, host_prod);
+      resume_ring();
+      expect_reg(12'h014, 32'h0000_0001, {what, ": running again"});
+    end
+  endtask
+
   // A read-and-clear whose completion write fails: the sum waits in the kept
   // completion and the read is not repeated after RESUME
   task automatic test_ctr_kept();
@@ -2026,7 +2188,8 @@ module cla_upd_tb #(
       "inject",
       "read_ecc",
       "ctr_kept",
-      "ctr_pass"
+      "ctr_pass",
+      "read_location"
   };
 
   initial begin
@@ -2065,17 +2228,18 @@ module cla_upd_tb #(
       errors_before = errors;
       reset_all();
       case (run_list[i])
-        "opcodes":   test_opcodes();
-        "errors":    test_errors();
-        "fetch_err": test_fetch_err();
-        "case_a":    test_case_a();
-        "case_b":    test_case_b();
-        "wrap":      test_wrap();
-        "inject":    test_inject();
-        "read_ecc":  test_read_ecc();
-        "ctr_kept":  test_ctr_kept();
-        "ctr_pass":  test_ctr_pass();
-        default:     check(0, {"unknown test ", run_list[i]});
+        "opcodes":       test_opcodes();
+        "errors":        test_errors();
+        "fetch_err":     test_fetch_err();
+        "case_a":        test_case_a();
+        "case_b":        test_case_b();
+        "wrap":          test_wrap();
+        "inject":        test_inject();
+        "read_ecc":      test_read_ecc();
+        "ctr_kept":      test_ctr_kept();
+        "ctr_pass":      test_ctr_pass();
+        "read_location": test_read_location();
+        default:         check(0, {"unknown test ", run_list[i]});
       endcase
       $display("[%0d] %s %s", cycle, errors == errors_before ? "done" : "FAILED", run_list[i]);
     end
