@@ -1,5 +1,5 @@
 // Ring pause and ring sizes, reads under the interlock, ignored write flags
-// and reset state, included by cla_tb
+// and stage fields, and reset state, included by cla_tb
 
 // Descriptor reads at the host port
 longint gaps_fetches;
@@ -634,10 +634,143 @@ task automatic test_ring_size_below_two();
   wait_drain();
 endtask
 
+// ---------------------------------------------------------------------------
+// vis_write_stage_field: RULE_WR of the visibility word alone, whose stage
+// field names no word
+// ---------------------------------------------------------------------------
+localparam int VIS_FIELD_BUCKET = 5;
+localparam int VIS_FIELD_CASES = 4;
+
+function automatic tb_desc gaps_rule_write(int tree, int stage, int bucket, bit write_a,
+                                           bit write_b, bit gen, int vis, int id);
+  tb_desc desc;
+  desc = new();
+  desc.opcode = OPC_RULE_WR;
+  desc.tree = tree;
+  desc.stage = stage;
+  desc.index = bucket;
+  desc.write_a = write_a;
+  desc.write_b = write_b;
+  desc.gen = gen;
+  desc.vis = vis;
+  desc.rule = random_rule(id, id % 8);
+  return desc;
+endfunction
+
+// Every slot word of a case's bucket, then its visibility word of both
+// generations
+function automatic void gaps_vis_case_reads(int number, tb_desc slots[$],
+                                            int trees[VIS_FIELD_CASES],
+                                            int vis_next[VIS_FIELD_CASES],
+                                            int vis_live[VIS_FIELD_CASES], ref tb_desc reads[$],
+                                            ref bit [511:0] wants[$]);
+  for (int s = 0; s < BUCKET_STAGES; s++) begin
+    reads.push_back(gaps_read(TBL_SLOT, trees[number], 1'b0, s, VIS_FIELD_BUCKET + number, 0));
+    wants.push_back(host_expected(slots[BUCKET_STAGES*number+s], TBL_SLOT));
+  end
+  reads.push_back(gaps_read(TBL_VIS, trees[number], 1'b1, 0, VIS_FIELD_BUCKET + number, 0));
+  wants.push_back(512'(vis_next[number]));
+  reads.push_back(gaps_read(TBL_VIS, trees[number], 1'b0, 0, VIS_FIELD_BUCKET + number, 0));
+  wants.push_back(512'(vis_live[number]));
+endfunction
+
+task automatic test_vis_write_stage_field();
+  tb_rule none[$];
+  tb_desc slots[$];
+  tb_desc reads[$];
+  bit [511:0] wants[$];
+  int stages[VIS_FIELD_CASES];
+  int trees[VIS_FIELD_CASES];
+  int vis_old[VIS_FIELD_CASES];
+  int vis_live[VIS_FIELD_CASES];
+  int vis_new[VIS_FIELD_CASES];
+  int mask;
+  int done;
+  int k;
+  tb_desc refused;
+
+  start_up();
+  csr_write(CSR_INT_STATUS, 32'h3f);
+  csr_write(CSR_INT_ENABLE, 32'h1);
+  mask = (1 << BUCKET_STAGES) - 1;
+
+  // Stage field at BUCKET_STAGES, at its largest value and at a legal stage,
+  // then the refused write with both flags
+  stages = '{BUCKET_STAGES, 31, BUCKET_STAGES - 1, BUCKET_STAGES};
+  for (int i = 0; i < VIS_FIELD_CASES; i++) begin
+    trees[i] = i % NUM_TREES;
+    do begin
+      vis_old[i]  = $urandom_range(mask);
+      vis_live[i] = $urandom_range(mask);
+      vis_new[i]  = $urandom_range(mask);
+    end while (vis_old[i] == vis_live[i] || vis_new[i] == vis_old[i] ||
+               vis_new[i] == vis_live[i]);
+  end
+
+  // Slot words in every stage, and visibility words of both generations.
+  // Generation 0 is written while generation 1 is current, so C ends at 0.
+  for (int i = 0; i < VIS_FIELD_CASES; i++)
+  for (int s = 0; s < BUCKET_STAGES; s++)
+  slots.push_back(gaps_rule_write(trees[i], s, VIS_FIELD_BUCKET + i, 1'b1, 1'b0, 1'b0, 0,
+                                  3000 + 32 * i + s));
+  ring_submit_list(slots);
+  submit_commit();
+  for (int i = 0; i < VIS_FIELD_CASES; i++)
+    ring_submit(gaps_rule_write(trees[i], 0, VIS_FIELD_BUCKET + i, 1'b0, 1'b1, 1'b0, vis_live[i],
+                                3200 + i));
+  submit_commit();
+  for (int i = 0; i < VIS_FIELD_CASES; i++)
+    ring_submit(gaps_rule_write(trees[i], 0, VIS_FIELD_BUCKET + i, 1'b0, 1'b1, 1'b1, vis_old[i],
+                                3300 + i));
+  ring_wait_idle();
+  host_gen_expect(1'b0, "vis_write_stage_field: after the set-up");
+
+  // Visibility writes of N alone. Data A holds a slot word of its own, so a
+  // write that reaches a slot shows in the readback.
+  u_parser.mode = u_parser.MODE_RANDOM;
+  u_parser.valid_pct = 50;
+  push_random_keys(none, 400);
+  done = cpl_log.size();
+  for (int i = 0; i < VIS_FIELD_CASES - 1; i++)
+    ring_submit(gaps_rule_write(trees[i], stages[i], VIS_FIELD_BUCKET + i, 1'b0, 1'b1, 1'b1,
+                                vis_new[i], 3400 + i));
+  ring_wait_idle();
+  check(cpl_log.size() == done + VIS_FIELD_CASES - 1, $sformatf(
+        "vis_write_stage_field: %0d completions for %0d visibility writes", cpl_log.size() - done,
+        VIS_FIELD_CASES - 1));
+  for (int i = 0; i < VIS_FIELD_CASES - 1 && done + i < cpl_log.size(); i++)
+    check(int'(cpl_log[done+i][31:24]) == STS_OK, $sformatf(
+          "vis_write_stage_field: stage field %0d, completion %h", stages[i], cpl_log[done+i]));
+
+  for (int i = 0; i < VIS_FIELD_CASES - 1; i++)
+    gaps_vis_case_reads(i, slots, trees, vis_new, vis_live, reads, wants);
+  gaps_read_batch(reads, wants, "vis_write_stage_field");
+
+  // A slot write at a stage past the last is refused and changes nothing
+  k = cmd_prod;
+  refused = gaps_rule_write(trees[VIS_FIELD_CASES-1], stages[VIS_FIELD_CASES-1],
+                            VIS_FIELD_BUCKET + VIS_FIELD_CASES - 1, 1'b1, 1'b1, 1'b1,
+                            vis_new[VIS_FIELD_CASES-1], 3400 + VIS_FIELD_CASES - 1);
+  refused.expect_status = STS_RANGE;
+  ring_submit(refused);
+  ring_doorbell();
+  host_expect_halt(STS_RANGE, trees[VIS_FIELD_CASES-1], k,
+                   "vis_write_stage_field: slot write at the stage count");
+  csr_expect(CSR_CMD_CONS, 32'hffff, k, "vis_write_stage_field: CMD_CONS after the refusal");
+  host_wait_front_past(k);
+  host_resume(1'b1, (k + 1) % cmd_size, "vis_write_stage_field");
+
+  reads.delete();
+  wants.delete();
+  gaps_vis_case_reads(VIS_FIELD_CASES - 1, slots, trees, vis_old, vis_live, reads, wants);
+  gaps_read_batch(reads, wants, "vis_write_stage_field: after the refusal");
+  wait_drain();
+endtask
+
 function automatic bit gaps_test_known(string name);
   case (name)
     "ring_enable_pause", "read_under_interlock", "shared_write_flags", "reset_while_halted",
-        "reset_one_cycle", "ring_size_below_two":
+        "reset_one_cycle", "ring_size_below_two", "vis_write_stage_field":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -693,6 +826,15 @@ initial begin
   if (selected == "ring_size_below_two") begin
     test_ring_size_below_two();
     $display("ring_size_below_two: %0d cycles", tb_env::cycle);
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "vis_write_stage_field") begin
+    test_vis_write_stage_field();
+    $display("vis_write_stage_field: %0d cycles", tb_env::cycle);
     finish_test();
   end
 end
