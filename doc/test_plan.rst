@@ -1434,6 +1434,16 @@ Test                       What it checks
                            ring must not halt and the completion ring must
                            stay unwritten. The same descriptor then runs on a
                            ring of 64 entries.
+``vis_write_stage_field``  A ``RULE_WR`` with ``write_b`` alone to generation
+                           ``N`` of three buckets, spread over the build's
+                           trees, whose stage field is ``BUCKET_STAGES``, 31
+                           and a legal stage, after slot words were written
+                           in every stage of those buckets. Each must complete with ``OK`` and read
+                           back as written, while the slot words and the
+                           visibility word of ``C`` stay as they were, and a
+                           ``RULE_WR`` with both flags at stage
+                           ``BUCKET_STAGES`` must then halt the ring with
+                           ``RANGE`` and change nothing.
 =========================  ==================================================
 
 Two of these read the specification where it is brief. The section
