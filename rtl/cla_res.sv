@@ -418,7 +418,7 @@ module cla_res
     end else begin
       result_valid_r <= counted_valid;
       stat_hit_r     <= counted_valid && result.match;
-      stat_corr_r    <= counted_valid && (counted.corrected || i_ctr_corrected);
+      stat_corr_r    <= counted_valid && (counted.corrected || i_ctr_corrected) && !result.error;
       stat_uncorr_r  <= counted_valid && (counted.failed || i_ctr_error);
       log_valid_r    <= counted_valid && log_wanted;
       event_r        <= event_now;
@@ -537,6 +537,9 @@ module cla_res
 
   a_event_with_log :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event.valid |-> o_log_valid);
+
+  a_corr_or_uncorr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_stat_corr && o_stat_uncorr));
 
   a_res_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
