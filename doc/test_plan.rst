@@ -56,8 +56,10 @@ ECC and malformed tables               ``finding11_malformed``, ``tree_ecc``,   
                                        ``upd_read_ecc``, ``common_ecc``,               low index bits of base words, every
                                        ``scrub_host_race``,                            case of the malformed list, a host
                                        ``scrub_host_race_seed90``,                     write before the scrub read and after
-                                       ``scrub_window_sweep``                          the write-back at the action and
-                                                                                       bucket units
+                                       ``scrub_window_sweep``, ``res_ecc_mixed``       the write-back at the action and
+                                                                                       bucket units, lookups that meet a
+                                                                                       corrected word and an uncorrectable
+                                                                                       or malformed one
 Counters                               ``ctr_repeat_hits``,                            Hits at distances 1 to 16 in one and
                                        ``ctr_read_clear_traffic``,                     both copies with read-and-clear
                                        ``ctr_slverr_resume``, ``ctr_tbl_rd``,          between them, reads under keys in

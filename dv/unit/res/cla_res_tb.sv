@@ -5,6 +5,8 @@
 // (some cancelled) on the action table. Every result, counter request,
 // statistic, log entry and ECC event is checked against a model of the
 // resolve, fail-closed and log-priority rules. Three builds run side by side.
+// In res_ecc_mixed most lookups meet a corrected word together with an
+// uncorrectable or malformed one.
 `timescale 1ns / 1ps
 
 module cla_res_bench #(
@@ -44,13 +46,21 @@ module cla_res_bench #(
     bit         logged;
     log_entry_t entry;
     int         serial;
+    bit         search_corrected;
+    bit         search_failed;
+    bit         malformed;
+    bit         action_fixed;
+    bit         action_bad;
+    bit         counter_error;
   } stat_expect_t;
 
+  // Counter fault: 0 drawn at random, 1 corrected, 2 uncorrectable
   typedef struct {
     int                      serial;
     logic [ACTION_IDX_W-1:0] index;
     logic [PKT_LEN_W-1:0]    bytes;
     longint                  due;
+    int                      counter_fault;
   } request_expect_t;
 
   typedef struct {
@@ -155,6 +165,7 @@ module cla_res_bench #(
   int                              ready_percent;
   bit                              quiet;
   bit                              stop_host;
+  bit                              mixed;
   int unsigned                     epoch;
   int                              outstanding;
   int                              serial;
@@ -167,6 +178,10 @@ module cla_res_bench #(
   int unsigned                     counter_errors;
   int unsigned                     bank_wins;
   int unsigned                     tie_wins;
+  int unsigned                     both_counter;
+  int unsigned                     both_search;
+  int unsigned                     both_malformed;
+  int unsigned                     both_action;
   result_expect_t                  result_q       [      $];
   stat_expect_t                    stat_q         [      $];
   request_expect_t                 request_q      [      $];
@@ -293,11 +308,16 @@ module cla_res_bench #(
       counter_index  = index;
     end
 
-    stat           = '{default: '0};
-    stat.hit       = result.match;
-    stat.failed    = failed;
-    stat.corrected = corrected_cand >= 0 || action_fixed;
-    stat.logged    = failed || stat.corrected;
+    stat                  = '{default: '0};
+    stat.hit              = result.match;
+    stat.failed           = failed;
+    stat.corrected        = corrected_cand >= 0 || action_fixed;
+    stat.logged           = failed || stat.corrected;
+    stat.search_corrected = corrected_cand >= 0;
+    stat.search_failed    = error_cand >= 0;
+    stat.malformed        = error_cand >= 0 && cands[error_cand].malformed;
+    stat.action_fixed     = action_fixed;
+    stat.action_bad       = action_bad;
     if (error_cand >= 0) begin
       stat.entry = loc_entry(
           cands[error_cand].malformed ? LOG_LOOKUP_BAD : LOG_LOOKUP_ECC,
@@ -342,6 +362,52 @@ module cla_res_bench #(
     return value;
   endfunction
 
+  // Corrected words met together with uncorrectable or malformed ones. The
+  // counter word's fault is returned for the counter model.
+  function automatic void mix_words(inout best_t cands[CANDIDATES], output int counter_fault);
+    int word;
+    int other;
+    word          = $urandom_range(CANDIDATES - 1);
+    other         = $urandom_range(CANDIDATES - 1);
+    counter_fault = 0;
+    case ($urandom_range(
+        4
+    ))
+      // Corrected search word, uncorrectable counter word
+      0: begin
+        for (int c = 0; c < int'(CANDIDATES); c++) begin
+          cands[c].error     = 1'b0;
+          cands[c].malformed = 1'b0;
+        end
+        cands[word].corrected = 1'b1;
+        counter_fault = 2;
+      end
+
+      // Uncorrectable search word and a corrected one, maybe in the same tree
+      1: begin
+        cands[word].error      = 1'b1;
+        cands[word].malformed  = 1'b0;
+        cands[other].corrected = 1'b1;
+      end
+
+      // Malformed tree and a corrected word
+      2: begin
+        word                     = $urandom_range(NUM_TREES - 1);
+        cands[word].error        = 1'b1;
+        cands[word].malformed    = 1'b1;
+        cands[word].loc.syndrome = '0;
+        cands[other].corrected   = 1'b1;
+      end
+
+      // Failed search, corrected counter word
+      3: begin
+        cands[word].error = 1'b1;
+        counter_fault     = 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Lookup driver, on the falling edge of the cycle that presents it
   always @(negedge clk) begin
     best_t                           cands         [CANDIDATES];
@@ -349,6 +415,7 @@ module cla_res_bench #(
     result_t                         result;
     stat_expect_t                    stat;
     logic         [ACTION_IDX_W-1:0] counter_index;
+    int                              counter_fault;
     bit                              go;
     logic         [           127:0] noise;
     res_tready = $urandom_range(99) < ready_percent;
@@ -371,13 +438,15 @@ module cla_res_bench #(
         last_use[cands[c].action] = cycle;
       end
       last_use[default_action] = cycle;
+      counter_fault = 0;
+      if (mixed) mix_words(cands, counter_fault);
       key_meta.valid = 1'b1;
       model_lookup(cands, key_meta, result, stat, counter_index);
       stat.serial = serial;
       result_q.push_back('{word: result, r0: cycle, serial: serial});
       stat_q.push_back(stat);
       request_q.push_back('{serial: serial, index: counter_index, bytes: key_meta.pkt_len,
-                          due: edge_count + RES_LAT});
+                          due: edge_count + RES_LAT, counter_fault: counter_fault});
       serial++;
       outstanding++;
       issued++;
@@ -416,7 +485,7 @@ module cla_res_bench #(
               want.index,
               want.bytes
               ));
-        roll = $urandom_range(99);
+        roll = want.counter_fault == 2 ? 0 : want.counter_fault == 1 ? 3 : $urandom_range(99);
         result.error = roll < 3;
         result.corrected = roll >= 3 && roll < 6;
         result.loc = '0;
@@ -461,9 +530,21 @@ module cla_res_bench #(
     if (!stat.failed && (result.error || (!stat.corrected && result.corrected))) begin
       stat.entry = loc_entry(result.error ? LOG_COUNTER_ECC : LOG_LOOKUP_CORR, 0, result.loc);
     end
-    stat.logged    = stat.logged || result.error || result.corrected;
-    stat.failed    = stat.failed || result.error;
-    stat.corrected = stat.corrected || result.corrected;
+    stat.logged        = stat.logged || result.error || result.corrected;
+    stat.failed        = stat.failed || result.error;
+    stat.corrected     = stat.corrected || result.corrected;
+    stat.counter_error = result.error;
+  endfunction
+
+  // Lookups of res_ecc_mixed's kinds, whichever test drew them
+  function automatic void count_mixed(input stat_expect_t stat);
+    bit search_only;
+    search_only = stat.search_corrected && !stat.search_failed && !stat.action_bad;
+    if (search_only && stat.counter_error) both_counter++;
+    if (stat.search_failed && !stat.malformed && stat.corrected) both_search++;
+    if (stat.malformed && stat.corrected) both_malformed++;
+    if (stat.search_corrected && stat.action_bad) both_action++;
+    if (stat.action_fixed && stat.counter_error) both_action++;
   endfunction
 
   // Output checker, at the end of each cycle
@@ -522,12 +603,24 @@ module cla_res_bench #(
         end else begin
           stat_expect_t stat;
           bit           ecc_logged;
+          bit           corr_counted;
           stat = stat_q.pop_front();
           if (outcome.exists(stat.serial)) merge_outcome(stat, outcome[stat.serial]);
           else check(1'b0, $sformatf("statistic of lookup %0d without a count", stat.serial));
+          count_mixed(stat);
           check(stat_hit === stat.hit && stat_miss === !stat.hit, "hit or miss pulse differs");
-          check(stat_corr === stat.corrected, $sformatf(
-                "corrected pulse %b, expected %b", stat_corr, stat.corrected));
+
+          // A lookup that also met an uncorrectable or malformed word counts as
+          // uncorrectable only
+          corr_counted = stat.corrected && !stat.failed;
+          check(stat_corr === corr_counted, $sformatf(
+                "corrected pulse %b, expected %b (corrected %b, failed %b, log code 0x%02h)",
+                stat_corr,
+                corr_counted,
+                stat.corrected,
+                stat.failed,
+                stat.entry.code
+                ));
           check(stat_uncorr === stat.failed, $sformatf(
                 "uncorrectable pulse %b, expected %b", stat_uncorr, stat.failed));
           check(log_valid === stat.logged, $sformatf(
@@ -748,6 +841,11 @@ module cla_res_bench #(
     counter_errors = 0;
     bank_wins      = 0;
     tie_wins       = 0;
+    both_counter   = 0;
+    both_search    = 0;
+    both_malformed = 0;
+    both_action    = 0;
+    mixed          = $test$plusargs("TEST=res_ecc_mixed");
     outstanding    = 0;
     quiet          = 1'b0;
     stop_host      = 1'b1;
@@ -829,6 +927,18 @@ module cla_res_bench #(
         bank_wins,
         tie_wins
         ));
+    if (mixed) begin
+      check(both_counter > 0 && both_search > 0 && both_malformed > 0 && both_action > 0, $sformatf(
+            "mixed lookups not reached: %0d counter, %0d search, %0d malformed, %0d action",
+            both_counter,
+            both_search,
+            both_malformed,
+            both_action
+            ));
+    end
+    $display(
+        "t%0d: corrected with uncorrectable: %0d counter, %0d search, %0d malformed, %0d action",
+        NUM_TREES, both_counter, both_search, both_malformed, both_action);
     $display(
         "t%0d: %0d lookups, %0d results, %0d host operations, %0d scrubs (%0d write-backs, %0d cancelled), %0d counter errors, %0d bank wins, %0d ties, %0d checks, %0d errors",
         NUM_TREES, issued, delivered, host_ops, scrubs, write_backs, cancels, counter_errors,
