@@ -28,6 +28,7 @@ typedef struct {
   int stage;
   int gen;
   int index;
+  int desc_index;
   int syndrome;
   bit [63:0] raw;
 } ecc_entry_t;
@@ -157,6 +158,7 @@ function automatic ecc_entry_t ecc_decode(bit [63:0] raw);
   entry.stage = int'(raw[20:16]);
   entry.gen = int'(raw[21]);
   entry.index = int'(raw[39:24]);
+  entry.desc_index = int'(raw[55:40]);
   entry.syndrome = int'(raw[63:56]);
   return entry;
 endfunction
@@ -1846,11 +1848,204 @@ task automatic test_ecc_scrub_race_early();
   $display("ecc_scrub_race: %0d writes with the walk seen within six words, %0d missed", near, far);
 endtask
 
+// ---------------------------------------------------------------------------
+// readback_log_location: the entry of an uncorrectable word met by TBL_RD or
+// CTR_RD names the word, whatever the descriptor's unused fields hold, and
+// the entry of a refused descriptor names the descriptor
+// ---------------------------------------------------------------------------
+function automatic ecc_loc_t readback_loc(ecc_word_e word, int tree, int stage, int gen,
+                                          int index);
+  return ecc_loc(ecc_table_of(word), tree, stage, gen, index, ecc_syndrome(ecc_data_bits(word), 2));
+endfunction
+
+function automatic void readback_field(string what, string field, int seen, int expected,
+                                       bit [63:0] raw);
+  check(seen == expected, $sformatf(
+        "readback_log_location: %s: %s %0d, expected %0d (entry %016h)",
+        what,
+        field,
+        seen,
+        expected,
+        raw
+        ));
+endfunction
+
+task automatic readback_log_empty(string what);
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  ecc_log_pull();
+  check(ecc_log.size() == 0 && !ecc_log_overflow, $sformatf(
+        "readback_log_location: %s: %0d log entries before the read", what, ecc_log.size()));
+endtask
+
+// Exactly one new entry, checked field by field; a syndrome of -1 is not checked
+task automatic readback_expect_entry(string what, int code, ecc_loc_t loc, int desc_index);
+  ecc_entry_t entry;
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  ecc_log_pull();
+  check(ecc_log.size() == 1 && !ecc_log_overflow, $sformatf(
+        "readback_log_location: %s: %0d log entries (overflow %0d), expected 1",
+        what,
+        ecc_log.size(),
+        ecc_log_overflow
+        ));
+  if (ecc_log.size() == 0) return;
+  entry = ecc_log[0];
+  readback_field(what, "code", entry.code, code, entry.raw);
+  readback_field(what, "table", entry.table_code, loc.table_code, entry.raw);
+  readback_field(what, "tree", entry.tree, loc.tree, entry.raw);
+  readback_field(what, "stage", entry.stage, loc.stage, entry.raw);
+  readback_field(what, "gen", entry.gen, loc.gen, entry.raw);
+  readback_field(what, "index", entry.index, loc.index, entry.raw);
+  readback_field(what, "desc_index", entry.desc_index, desc_index, entry.raw);
+  if (loc.syndrome >= 0) readback_field(what, "syndrome", entry.syndrome, loc.syndrome, entry.raw);
+  $display("readback_log_location: %s: log %s desc_index %0d", what, ecc_entry_text(entry),
+           entry.desc_index);
+endtask
+
+// Stores one word with two flipped bits (none when line is empty) and reads
+// it back with the given descriptor fields
+task automatic readback_case(string what, string line, int table_code, int tree, bit gen,
+                             int stage, int index, ecc_loc_t loc);
+  bit [511:0] data;
+  bit [  1:0] flags;
+  int k;
+  if (line != "") ecc_submit(line, 2);
+  readback_log_empty(what);
+  k = cmd_prod;
+  ecc_tbl_read(table_code, tree, gen, stage, index, data, flags);
+  check(flags == 2'b10, $sformatf(
+        "readback_log_location: %s: completion flags uncorrectable,corrected = %b, expected 10",
+        what, flags));
+  readback_expect_entry(what, LOGC_READ_ECC, loc, k);
+endtask
+
+task automatic test_readback_log_location();
+  tb_desc read;
+  tb_desc refused;
+  bit [31:0] status;
+  int tree;
+  int spare_tree;
+  int spare_stage;
+  int spare_index;
+  int level;
+  int node;
+  int slot_stage;
+  int entry;
+  int earlier;
+  int k;
+
+  start_up();
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+
+  // Words sit in the last tree. The spare values fill the descriptor fields
+  // that do not address the word. They stay inside the build to keep clear of
+  // the address checks, so the spare tree is 0 on a one-tree build.
+  tree = NUM_TREES - 1;
+  spare_tree = NUM_TREES > 1 ? 1 : 0;
+  spare_stage = 1;
+  spare_index = 5;
+  level = NODE_STAGES - 1;
+  node = 200 % spec_level_depth(NODE_STAGES, level);
+  slot_stage = BUCKET_STAGES - 1;
+
+  // Tree words
+  readback_case("NODE", $sformatf(
+                "NODE_WR tree=%0d level=%0d index=%0d cut=DP:77 child=L,L", tree, level, node),
+                TBL_NODE, tree, 1'b1, level, node, readback_loc(EW_NODE, tree, level, 0, node));
+  readback_case("BASE", $sformatf("NODE_WR tree=%0d level=1 index=7 lbase=0x123 gen=1", tree),
+                TBL_BASE, tree, 1'b1, 1, 7, readback_loc(EW_BASE, tree, 1, 1, 7));
+  readback_case("LEAF", $sformatf("LEAF_WR tree=%0d index=0x155 bucket=7 mask=0x1", tree),
+                TBL_LEAF, tree, 1'b1, spare_stage, 'h155, readback_loc(EW_LEAF, tree, 0, 0, 'h155));
+  readback_case("ROOT", $sformatf("ROOT_WR tree=%0d root=leaf:0x44 gen=1", tree), TBL_ROOT, tree,
+                1'b1, spare_stage, spare_index, readback_loc(EW_ROOT, tree, 0, 1, 0));
+
+  // Bucket words
+  readback_case("SLOT", $sformatf(
+                "RULE_WR tree=%0d stage=%0d bucket=9 id=77 prio=7 DP=5-9 act=5", tree, slot_stage),
+                TBL_SLOT, tree, 1'b1, slot_stage, 9, readback_loc(EW_SLOT, tree, slot_stage, 0, 9));
+  readback_case("VIS", $sformatf("RULE_WR tree=%0d stage=0 bucket=11 vis=0x1 gen=1", tree),
+                TBL_VIS, tree, 1'b1, spare_stage, 11, readback_loc(EW_VIS, tree, 0, 1, 11));
+
+  // Action record and overflow entry
+  readback_case("ACTION", "ACT_WR index=7 rec=0x0123456789abcdef", TBL_ACTION, spare_tree, 1'b1,
+                spare_stage, 7, readback_loc(EW_ACTION, 0, 0, 0, 7));
+  if (OVF_ENTRIES > 0) begin
+    entry = OVF_ENTRIES > 3 ? 3 : OVF_ENTRIES - 1;
+    readback_case("OVF", $sformatf("OVF_WR index=%0d id=3 prio=3 DP=40000-50000 act=5", entry),
+                  TBL_OVF, spare_tree, 1'b1, spare_stage, entry, readback_loc(
+                  EW_OVF, NUM_TREES, 0, 0, entry));
+  end else begin
+    $display("readback_log_location: OVF case not run, the build has no overflow bank");
+  end
+
+  // Counter pair 9, both copies broken by one CTR_RD, read copy by copy
+  readback_case("COUNTER copy A", "CTR_RD ctr=9 clear=1", TBL_COUNTER, spare_tree, 1'b1, 0, 9,
+                readback_loc(EW_COUNTER, 0, 0, 0, 9));
+  readback_case("COUNTER copy B", "", TBL_COUNTER, spare_tree, 1'b1, 1, 9, readback_loc(
+                EW_COUNTER, 0, 1, 0, 9));
+
+  // Then by CTR_RD, which reports both copies as stage 2
+  readback_log_empty("CTR_RD");
+  read = new();
+  read.opcode = OPC_CTR_RD;
+  read.tree = spare_tree;
+  read.gen = 1'b1;
+  read.stage = spare_stage;
+  read.index = 9;
+  read.clear = 1'b1;
+  k = cmd_prod;
+  earlier = cpl_log.size();
+  ring_submit(read);
+  ring_wait_idle();
+  check(cpl_log.size() == earlier + 1, $sformatf(
+        "readback_log_location: CTR_RD: %0d completions", cpl_log.size() - earlier));
+  if (cpl_log.size() > earlier)
+    check(cpl_log[earlier][33], $sformatf(
+          "readback_log_location: CTR_RD: completion %h without ecc_uncorrectable",
+          cpl_log[earlier]));
+  readback_expect_entry("CTR_RD", LOGC_READ_ECC, readback_loc(EW_COUNTER, 0, 2, 0, 9), k);
+
+  // A refused readback halts the ring, and its entry carries the
+  // descriptor's own fields
+  readback_log_empty("refused TBL_RD");
+  refused = new();
+  refused.opcode = OPC_TBL_RD;
+  refused.table_code = TBL_VIS;
+  refused.tree = tree;
+  refused.gen = 1'b1;
+  refused.stage = spare_stage;
+  refused.index = BUCKETS;
+  refused.rdbk_addr = ECC_RDBK_ADDR;
+  refused.expect_status = STS_RANGE;
+  k = cmd_prod;
+  ring_submit(refused);
+  ring_submit(host_parse("NOP"));
+  ring_doorbell();
+  host_wait_halt(status);
+  check(status[1] && int'(status[15:8]) == LOGC_DESC_RANGE, $sformatf(
+        "readback_log_location: refused TBL_RD: STATUS %h, expected HALTED with HALT_CODE %02h",
+        status, LOGC_DESC_RANGE));
+  readback_expect_entry("refused TBL_RD", LOGC_DESC_RANGE, ecc_loc(
+                        TBL_VIS, tree, spare_stage, 1, BUCKETS, -1), k);
+  host_wait_front_past(k);
+  host_resume(1'b1, (k + 1) % cmd_size, "readback_log_location");
+  ring_wait_idle();
+
+  // A lookup test by the rules of finish_test: a few keys on the empty tables
+  u_parser.push(ecc_key(80));
+  u_parser.push(ecc_key(45000));
+  wait_drain();
+endtask
+
 function automatic bit ecc_test_known(string name);
   case (name)
     "ecc_lookup_single", "ecc_lookup_double", "ecc_scrub_words", "ecc_burst", "ecc_action_burst",
         "ecc_scrub_rate", "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race",
-        "ecc_scrub_words_early", "ecc_scrub_rate_short", "ecc_scrub_race_early":
+        "ecc_scrub_words_early", "ecc_scrub_rate_short", "ecc_scrub_race_early",
+        "readback_log_location":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1927,6 +2122,14 @@ initial begin
   wait (started);
   if (selected == "ecc_scrub_reset") begin
     test_ecc_scrub_reset();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (selected == "readback_log_location") begin
+    test_readback_log_location();
     finish_test();
   end
 end
