@@ -517,6 +517,14 @@ Test                          What it checks
                               with a restart at 1 for a counter, ``LOOKUP_ECC``
                               otherwise), ``ECC_UNCORR_CNT`` and
                               ``ECC_UNCORR_T[k]`` count them.
+``readback_log_location``     Every table kind stored with a double-bit error
+                              and read by ``TBL_RD`` (each counter copy) and
+                              ``CTR_RD``, with nonzero values in the descriptor
+                              fields that do not address the word. Each read
+                              must complete with ``ecc_uncorrectable`` and log
+                              one ``READ_ECC`` entry naming the word, and a
+                              refused ``TBL_RD`` then logs a ``DESC_RANGE``
+                              entry naming the descriptor.
 ``ecc_scrub_words``           Single-bit errors in 11 words and double-bit errors
                               in 11 others that no key reads, every table kind,
                               both counter copies. One scrub pass without keys
@@ -591,10 +599,13 @@ Test                          What it checks
                               and back.
 ============================  ===================================================
 
-Some location fields of a log entry are not defined by "Coloane-ACL interface specification" for
-every table, and the tests leave them unchecked: the generation of shared
-words, the stage of leaves, visibility words and roots, the index of roots,
-and the tree of actions and counters.
+The lookup and scrub tests leave some location fields of a log entry
+unchecked: the generation of shared words, the stage of leaves, visibility
+words and roots, the index of roots, and the tree of actions and counters.
+``readback_log_location`` checks them on readback entries, where each is
+zero, because a readback descriptor may hold any value in the fields that
+do not address its word. On a one-tree build its spare tree value is 0, so
+there it cannot tell a copied tree field from a correct one.
 
 In ``key_profile_switch`` the keys of the changed profile that are accepted
 between the write and the second edge after its response carry the field at
