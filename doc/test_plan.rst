@@ -517,6 +517,13 @@ Test                          What it checks
                               with a restart at 1 for a counter, ``LOOKUP_ECC``
                               otherwise), ``ECC_UNCORR_CNT`` and
                               ``ECC_UNCORR_T[k]`` count them.
+``ecc_corr_count_uncorr``     Lookups that meet a corrected root and an
+                              uncorrectable word (the root of tree 1, leaf 9
+                              on a one-tree build, or the hit rule's counter)
+                              count only as uncorrectable, with no
+                              ``ECC_CORR_CNT`` and no ``INT_STATUS.ECC_CORR``.
+                              The corrected root alone then counts once per
+                              lookup.
 ``ecc_scrub_words``           Single-bit errors in 11 words and double-bit errors
                               in 11 others that no key reads, every table kind,
                               both counter copies. One scrub pass without keys

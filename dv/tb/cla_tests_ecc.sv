@@ -1846,9 +1846,233 @@ task automatic test_ecc_scrub_race_early();
   $display("ecc_scrub_race: %0d writes with the walk seen within six words, %0d missed", near, far);
 endtask
 
+// ---------------------------------------------------------------------------
+// ecc_corr_count_uncorr: a lookup that meets a corrected word and an
+// uncorrectable one counts as uncorrectable only
+// ---------------------------------------------------------------------------
+localparam int MIXED_BATCHES = 4;
+localparam int MIXED_BATCH_KEYS = 5;
+localparam int MIXED_ROUNDS = 4;
+
+bit mixed_watch;
+bit [191:0] mixed_results[$];
+
+always @(posedge clk) begin
+  if (mixed_watch && rst_n && res_tvalid && res_tready) mixed_results.push_back(res_tdata);
+end
+
+// The table of ecc_load with a single-bit error in one word and a double-bit
+// error in another
+task automatic mixed_load(ecc_word_e corrected, ecc_word_e broken, ref tb_rule rules[$]);
+  ecc_word_e order[$];
+  order = '{EW_ACTION, EW_SLOT, EW_VIS, EW_LEAF, EW_NODE, EW_BASE, EW_OVF, EW_OVF_VIS, EW_ROOT};
+  ecc_rules(rules);
+  model.set_rules(rules);
+  set_default_action(ECC_MISS_ACTION);
+  submit_text("ACT_WR index=0x41 rec=0x00ecc000c0de0041");
+  submit_text("ACT_WR index=0x42 rec=0x00ecc000c0de0042");
+  submit_text("RULE_WR tree=0 stage=1 bucket=5 id=2 prio=2 DP=800-30000 act=0x42");
+  submit_text("LEAF_WR tree=0 index=10 bucket=5 mask=0x2");
+  foreach (order[i])
+  if (ecc_word_built(order[i]))
+    ecc_submit(ecc_line(order[i]), order[i] == corrected ? 1 : order[i] == broken ? 2 : 0);
+  submit_text("COMMIT");
+  ring_wait_idle();
+endtask
+
+// Each ECC count and the ECC bits of INT_STATUS. Only the two named tables
+// may count; -1 names none.
+task automatic mixed_expect(int corrected, int uncorrectable, int corrected_table,
+                            int uncorrectable_table, string what);
+  ecc_expect_count(CSR_ECC_CORR_CNT, corrected, {what, ": ECC_CORR_CNT"});
+  ecc_expect_count(CSR_ECC_UNCORR_CNT, uncorrectable, {what, ": ECC_UNCORR_CNT"});
+  for (int k = 0; k <= TBL_COUNTER; k++) begin
+    ecc_expect_count(CSR_ECC_CORR_T + 12'(8 * k), k == corrected_table ? corrected : 0,
+                     $sformatf("%s: ECC_CORR_T[%0d]", what, k));
+    ecc_expect_count(CSR_ECC_UNCORR_T + 12'(8 * k), k == uncorrectable_table ? uncorrectable : 0,
+                     $sformatf("%s: ECC_UNCORR_T[%0d]", what, k));
+  end
+  csr_expect(CSR_INT_STATUS, 32'h4c, {
+             25'd0, corrected + uncorrectable > 0, 2'd0, uncorrectable > 0, corrected > 0, 2'd0},
+             {what, ": INT_STATUS ECC_CORR, ECC_UNCORR and LOG"});
+endtask
+
+// Before the keys of a part: an empty log, and cleared counts and interrupt bits
+task automatic mixed_start(string what);
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  ecc_log_pull();
+  check(ecc_log.size() == 0 && !ecc_log_overflow, $sformatf(
+        "%s: %0d log entries before the keys", what, ecc_log.size()));
+  ecc_log.delete();
+  ecc_log_overflow = 1'b0;
+  ecc_clear_counts();
+  mixed_expect(0, 0, -1, -1, {what, " after the clear"});
+  mixed_results.delete();
+  mixed_watch = 1'b1;
+endtask
+
+// Keys with DP up to 1000, 21 cycles apart, so that no log entry waits behind
+// another and consecutive keys count in alternate copies. The log is pulled
+// after every batch because it takes corrected entries only while it holds
+// fewer than eight.
+task automatic mixed_keys(int batches, int batch_keys);
+  for (int b = 0; b < batches; b++) begin
+    for (int i = 0; i < batch_keys; i++) u_parser.push(ecc_key($urandom_range(1000), 20));
+    wait_drain();
+    ecc_log_pull();
+  end
+endtask
+
+function automatic void mixed_check_results(int count, bit error, bit match, int rule_id,
+                                            bit [63:0] action, int hit, string what);
+  check(mixed_results.size() == count, $sformatf(
+        "%s: %0d results, expected %0d", what, mixed_results.size(), count));
+  foreach (mixed_results[i]) begin
+    bit [191:0] word;
+    word = mixed_results[i];
+    check(word[1] == error && word[0] == match && int'(word[23:8]) == rule_id &&
+          word[127:64] == action && (hit < 0 || word[167:128] == 40'(hit)), $sformatf(
+          "%s: result %0d error %0d match %0d rule %0d action %h hit %0d, expected %0d %0d %0d %h %0d",
+          what,
+          i,
+          word[1],
+          word[0],
+          word[23:8],
+          word[127:64],
+          word[167:128],
+          error,
+          match,
+          rule_id,
+          action,
+          hit
+          ));
+  end
+endfunction
+
+function automatic void mixed_check_log(int count, int code, ecc_loc_t loc, string what);
+  check(ecc_log.size() == count && !ecc_log_overflow, $sformatf(
+        "%s: %0d log entries (overflow %0d), expected %0d", what, ecc_log.size(), ecc_log_overflow,
+        count));
+  foreach (ecc_log[i])
+    check(ecc_entry_is(ecc_log[i], code, loc), $sformatf(
+          "%s: log entry %s, expected %s", what, ecc_entry_text(ecc_log[i]), ecc_loc_text(code, loc)
+          ));
+endfunction
+
+// Part 1: the root of tree 1 uncorrectable and that of tree 0 corrected, both
+// invalid. A one-tree build has a corrected root and an uncorrectable leaf 9.
+task automatic mixed_part_search();
+  tb_rule rules[$];
+  tb_rule region;
+  ecc_loc_t loc;
+  int table_code;
+  int keys;
+  string what;
+  what = "part 1";
+  start_up();
+  region = new();
+  if (NUM_TREES > 1) begin
+    model.set_rules(rules);
+    model.pending_errors.push_back(region);
+    ecc_submit("ROOT_WR tree=1 root=none gen=1", 2);
+    ecc_submit("ROOT_WR tree=0 root=none gen=1", 1);
+    submit_text("COMMIT");
+    ring_wait_idle();
+    table_code = TBL_ROOT;
+    loc = ecc_loc(TBL_ROOT, 1, -1, 1, -1, ecc_syndrome(ecc_data_bits(EW_ROOT), 2));
+  end else begin
+    $display("ecc_corr_count_uncorr: part 1 has no tree 1 here, so leaf 9 is broken instead");
+    for (int f = 0; f < NUM_FIELDS; f++) if (field_name(f) == "DP") region.op_b[f] = 1000;
+    model.pending_errors.push_back(region);
+    mixed_load(EW_ROOT, EW_LEAF, rules);
+    table_code = TBL_LEAF;
+    loc = ecc_lookup_loc(EW_LEAF, 2);
+  end
+  model.pending_errors.delete();
+
+  mixed_start(what);
+  mixed_keys(MIXED_BATCHES, MIXED_BATCH_KEYS);
+  mixed_watch = 1'b0;
+  keys = MIXED_BATCHES * MIXED_BATCH_KEYS;
+  mixed_check_results(keys, 1'b1, 1'b0, 0, model.fail_action, -1, what);
+  mixed_expect(0, keys, -1, table_code, what);
+  mixed_check_log(keys, LOGC_LOOKUP_ECC, loc, what);
+endtask
+
+// Part 2: rule 1 hit through a corrected root, with both copies of its
+// counter stored uncorrectable by a CTR_RD before every pair of keys. The
+// first hit of a copy restarts it, so each pair of keys meets both copies.
+task automatic mixed_part_counter(bit [63:0] record);
+  longint counter_errors;
+  int lookups;
+  string what;
+  what = "part 2";
+  mixed_start(what);
+  for (int round = 0; round < MIXED_ROUNDS; round++) begin
+    ecc_submit(ecc_line(EW_COUNTER), 2);
+    counter_errors = sb.counter_errors;
+    mixed_keys(1, 2);
+    check(sb.counter_errors - counter_errors == 2, $sformatf(
+          "%s: round %0d gave %0d counter errors, expected one per copy", what, round,
+          sb.counter_errors - counter_errors));
+  end
+  mixed_watch = 1'b0;
+  lookups = 2 * MIXED_ROUNDS;
+  mixed_check_results(lookups, 1'b1, 1'b1, 1, record, 1, what);
+  mixed_expect(0, lookups, -1, TBL_COUNTER, what);
+  mixed_check_log(lookups, LOGC_COUNTER_ECC, ecc_lookup_loc(EW_COUNTER, 2), what);
+  check(ecc_log_count(LOGC_COUNTER_ECC, ecc_lookup_loc(EW_COUNTER, 2, 0)) == MIXED_ROUNDS &&
+            ecc_log_count(LOGC_COUNTER_ECC, ecc_lookup_loc(EW_COUNTER, 2, 1)) == MIXED_ROUNDS,
+        $sformatf("%s: expected %0d entries for copy A and %0d for copy B", what, MIXED_ROUNDS,
+                  MIXED_ROUNDS));
+endtask
+
+// Part 3: the corrected root alone, which must count once per lookup
+task automatic mixed_part_alone(bit [63:0] record);
+  int keys;
+  string what;
+  what = "part 3";
+  mixed_start(what);
+  mixed_keys(MIXED_BATCHES, MIXED_BATCH_KEYS);
+  mixed_watch = 1'b0;
+  keys = MIXED_BATCHES * MIXED_BATCH_KEYS;
+  mixed_check_results(keys, 1'b0, 1'b1, 1, record, -1, what);
+  mixed_expect(keys, 0, TBL_ROOT, -1, what);
+  mixed_check_log(keys, LOGC_LOOKUP_CORR, ecc_lookup_loc(EW_ROOT, 1), what);
+endtask
+
+task automatic test_ecc_corr_count_uncorr();
+  tb_rule rules[$];
+  bit [63:0] record;
+  longint errors;
+  errors = sb.errors;
+  mixed_part_search();
+  $display("ecc_corr_count_uncorr: part 1, %0d failed checks", sb.errors - errors);
+
+  start_up();
+  ecc_load(EW_ROOT, 1, rules);
+  record = model.action_rec(model.epochs[model.current_epoch()], ECC_HIT_ACTION);
+  errors = sb.errors;
+  mixed_part_counter(record);
+  $display("ecc_corr_count_uncorr: part 2, %0d failed checks", sb.errors - errors);
+  errors = sb.errors;
+  mixed_part_alone(record);
+  $display("ecc_corr_count_uncorr: part 3, %0d failed checks", sb.errors - errors);
+endtask
+
+initial begin
+  wait (started);
+  if (selected == "ecc_corr_count_uncorr") begin
+    test_ecc_corr_count_uncorr();
+    finish_test();
+  end
+end
+
 function automatic bit ecc_test_known(string name);
   case (name)
     "ecc_lookup_single", "ecc_lookup_double", "ecc_scrub_words", "ecc_burst", "ecc_action_burst",
+        "ecc_corr_count_uncorr",
         "ecc_scrub_rate", "ecc_scrub_reset", "ecc_scrub_pass", "ecc_scrub_race",
         "ecc_scrub_words_early", "ecc_scrub_rate_short", "ecc_scrub_race_early":
     return 1'b1;
