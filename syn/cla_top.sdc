@@ -32,3 +32,13 @@ set_load 2.0 [all_outputs]
 if {[info exists untimed_reset] && $untimed_reset} {
   set_false_path -from [get_ports i_rst_n]
 }
+
+# Synthesis gives spare time back for area until its own estimate of the
+# layout just meets the clock, which left the worst paths of the ideal-clock
+# timing a few tens of ps either side of zero. The synthesis step sets
+# build_margin while it builds the netlist, so the build keeps this much setup
+# margin, and takes it off again before its reports.
+set setup_margin 40
+if {[info exists build_margin] && $build_margin} {
+  set_clock_uncertainty -setup $setup_margin [get_clocks clk]
+}
