@@ -80,8 +80,10 @@ foreach define $defines {
 }
 read_rtl {*}$read_options [read_file_list $rtl_list]
 
-# No reset tree exists before placement, so the constraints cut the reset here
+# No reset tree exists before placement, so the constraints cut the reset
+# here. They also add the build's setup margin, which the reports leave out.
 set untimed_reset 1
+set build_margin 1
 read_sdc $sdc
 
 # The stages guide the equivalence proof and leave the netlist as it is
@@ -91,6 +93,7 @@ if {$stages ne ""} {
   synthesize
 }
 write_netlist $out/$top.v
+unset_clock_uncertainty [get_clocks clk]
 
 # Full reports
 report_results > $out/results.txt
