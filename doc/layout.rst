@@ -64,7 +64,7 @@ Flop arrays of the RAM wrapper          node RAM of level 0, base RAMs of levels
 Flop registers                          overflow bank (8 entries), key profiles
 ======================================  ==============================================
 
-Synthesis gives 115,843 cells (31,075 registers) and 79 macros for this
+Synthesis gives 116,833 cells (31,279 registers) and 79 macros for this
 build. That is more than the 80,000 cells we aimed at, because the key
 extractor, the command engine and the register block do not shrink with the
 parameters, and the flop arrays of the first tree levels keep their fixed
@@ -103,9 +103,10 @@ unrouted, so a finished route step means that every net was routed.
 
 The slack checks of ``make synth`` are printed for the reduced build but do
 not stop the layout, because the layout is judged after route. A netlist that
-synthesis did not write still stops the run. On this release's RTL both
-checks pass on the reduced build, +33.1 ps with ideal clocks and +20 ps by the
-layout estimate, so ``make pnr`` prints no synthesis miss. Before the counter
+synthesis did not write still stops the run. On the current RTL both
+checks pass on the reduced build, +129.5 ps with ideal clocks and +15 ps by
+the layout estimate (beyond the build margin of 40 ps, page "Synthesis
+timing", section "Constraints"), so ``make pnr`` prints no synthesis miss. Before the counter
 RAMs got an address and write enable per macro row, the check with ideal
 clocks missed by 731.1 ps at 448 counter macro pins, all behind
 ``read_slot_r`` of ``cla_ctr`` (see section "Counter read slot" of the
@@ -119,18 +120,18 @@ Results
 -------
 
 The figures are from one run of ``make pnr JOBS=2`` on the reduced build
-(``min-t1-n4-b4-o8-d292-2048-512-2048``) and this release's RTL, after
+(``min-t1-n4-b4-o8-d292-2048-512-2048``) and the current RTL, after
 detailed route. The clock is 1,667 ps at both corners, and the power is the
 flow's estimate with its default switching activity, not from a simulation.
 
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
 ==================================  ===============  ===============
-Setup WNS                           +201.0 ps        +671.6 ps
+Setup WNS                           +96.1 ps         +578.3 ps
 Setup TNS                           0 ps             0 ps
-Hold WNS                            +26.5 ps         +9.6 ps
+Hold WNS                            +32.9 ps         +10.9 ps
 Hold TNS                            0 ps             0 ps
-Total power                         171 mW           189 mW
+Total power                         172 mW           190 mW
 ==================================  ===============  ===============
 
 .. list-table::
@@ -141,33 +142,30 @@ Total power                         171 mW           189 mW
      - Value
    * - Standard cells, taps included,
        fill cells not
-     - 160,730
+     - 157,064
    * - Macros
      - 79
    * - Core area
      - 138,469 um\ :sup:`2`
    * - Utilization (macros included)
-     - 42.4 %
+     - 42.1 %
    * - Router DRC violations
      - 0
    * - Unrouted nets
      - 0
 
 The layout met the 1,667 ps clock at both corners at the first attempt, as
-the runs on earlier RTL did. The synthesis step of this run had +57.7 ps
-with ideal clocks and +5 ps by the layout estimate. The run before, on the
-RTL before the last two timing changes of the release (the tree level's
-type flips and the readback page), gave +156.7 ps of setup slack at WC,
-+31.0 ps and +3.1 ps of hold slack and 155,759 cells. Before that, a run on
-the counter macros' row pins alone gave +215.2 ps of setup slack at WC and
-+30.6 ps and +8.2 ps of hold slack, with 159,884 cells. The run on the RTL
-of the release before gave +176.0 ps of setup slack at WC and +22.0 ps and
-+9.4 ps of hold slack, with 155,642 cells.
+the runs on earlier RTL did. The same RTL laid out from a netlist built
+without the synthesis margin also passed every step of ``make pnr``, with
++240.2 ps of setup slack at WC, +33.4 ps and +12.6 ps of hold slack and
+161,203 cells. The Release 1.0 RTL, before the mends of the readback log
+location and of the corrected-error count, gave +201.0 ps of setup slack at
+WC, +26.5 ps and +9.6 ps of hold slack and 160,730 cells.
 
 Hold at the inputs needs many buffers, because the input delay of 40 ps is
 taken against the clock at the port while the clock reaches the registers
-through the clock tree. Hold repair inserted 13,687 buffers at the clock tree
-step and 4,891 more after global route. In the runs before, the worst hold
+through the clock tree. Hold repair inserted 11,067 buffers at the clock tree
+step and 6,547 more after global route. In earlier runs, the worst hold
 endpoints at the clock tree step were registers right behind the key port
 (``in_hdr_r`` of ``cla_key``), and after global route ``ready_r`` of
 ``cla_gen``.
@@ -183,7 +181,7 @@ pass:
    registers that synthesis merged or dropped do not stop the proof. The
    stages that synthesis wrote for the netlist guide the search.
 2. The routed netlist against the synthesized netlist, register by register.
-   The router keeps all 31,075 registers of the synthesized netlist under
+   The router keeps all 31,279 registers of the synthesized netlist under
    their names and adds only buffers, clock tree cells, hold buffers and
    resized or rebuilt gates between them, so every register, port and macro
    pin is paired and the proof is combinational.
@@ -206,16 +204,16 @@ answer fails it, as it fails the two proofs, whose budget is
      - Wall time
    * - Synthesized netlist against the RTL
      - equal
-     - 106 s
+     - 53 s
    * - Routed netlist against the synthesized
        netlist, register by register
      - equal
-     - 15 s
+     - 5 s
    * - The same with a planted fault (instance
-       ``_115530_``)
-     - difference found at
-       ``o_csr_awready``
-     - 13 s
+       ``_115773_``)
+     - difference found at the data input of
+       ``root_r[0]`` of tree 0
+     - 4 s
 
 These were also run by hand with ``tools/netlist_equiv.py``, on the netlists
 of the RTL before the overflow bank's change:
@@ -253,21 +251,28 @@ starts unknown.
 ``four_rule`` and ``random_lookup`` passed on the routed netlist of the
 reduced build, with every control output known at each of 4,882 and 28,095
 clock edges, so the block leaves reset with its control outputs known. The
-two tests took 35 s together.
+two tests took 15 s together.
 
 What was run
 ------------
 
 These were run on the reduced build, on an eight-core machine shared with
-other jobs (load average 16 to 28):
+other jobs:
 
-* ``make pnr JOBS=2`` on this release's RTL, beside three full-size
-  synthesis runs: synthesis (+33.1 ps with ideal clocks, +20 ps by the
-  layout estimate), the flow to GDS, the summary, the three proofs and the
+* ``make pnr JOBS=3`` on the current RTL with the synthesis margin, beside
+  a full-size synthesis run:
+  synthesis, the flow to GDS, the summary, the three proofs and the
   gate-level run passed, and ``make pnr`` exited 0 with the figures above,
-  in about 25 minutes of wall time.
+  in 7.2 minutes of wall time at a peak of 2.8 GB.
+* ``make pnr JOBS=3`` on the same RTL before the synthesis margin, beside
+  two full-size synthesis runs: every step passed (+144.9 ps with ideal
+  clocks before layout, +240.2 ps of setup slack at WC after route), in 7.7
+  minutes.
+* ``make pnr JOBS=2`` on the Release 1.0 RTL, beside three full-size
+  synthesis runs (load average 16 to 28): every step passed, with the
+  figures given above for that RTL, in about 25 minutes of wall time.
 * ``make pnr JOBS=2`` pinned to two cores, on the counter row pins before
-  the rest of this release's RTL: every step passed, with +215.2 ps of
+  the rest of the Release 1.0 RTL: every step passed, with +215.2 ps of
   setup slack at WC and +30.6 ps and +8.2 ps of hold slack, in 20 minutes
   of wall time, of which 2 minutes of synthesis, 16 minutes of flow,
   2.3 minutes of proofs and 35 s of gate-level tests. The flow's steps

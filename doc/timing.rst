@@ -39,6 +39,18 @@ from ``i_rst_n``. Layout leaves the variable unset and times the reset like any
 other input. This is the only timing exception. Synthesis does not time hold,
 so the minimum delays take effect only in layout.
 
+While it builds the netlist, synthesis also keeps a setup margin of 40 ps
+(``setup_margin``, a clock uncertainty that the constraints add when the
+synthesis step sets ``build_margin``). Synthesis gives spare time back for
+area until its own estimate of the layout just meets the clock, so without
+the margin the worst paths of the ideal-clock timing came out a few tens of
+picoseconds either side of zero, and a change anywhere in the block could
+move one of them below zero ("Build margin" under the results below). The
+synthesis step takes the uncertainty off before its reports, so the
+ideal-clock figures below time the netlist at 1,667 ps. The layout estimate
+is taken with the margin in place, so its slack is what is left beyond the
+40 ps.
+
 ``syn/cla_top_paths.tcl`` names the register groups that the summary reports
 one by one, such as the three cycles of a tree level and of a bucket stage.
 
@@ -62,60 +74,85 @@ ideal-clock slack passed.
 Results
 -------
 
-The release RTL was synthesized on three builds: the default build
+The current RTL was synthesized on three builds: the default build
 (``make synth``) and the two builds that hold the paths of the largest
 build, described under `Largest builds`_. Build 1 is ``make synth
 PROFILE=ipv6 NUM_TREES=1 NODE_STAGES=20 BUCKET_STAGES=16 OVF_ENTRIES=512``
 and build 2 is ``make synth PROFILE=min NUM_TREES=8 NODE_STAGES=4
 BUCKET_STAGES=2 OVF_ENTRIES=512``. The three ran side by side with
-``JOBS=2`` on a machine that also ran our simulations.
+``JOBS=2`` on a machine that also ran our simulations and the layout. The
+RTL is that of Release 1.0 with the mends of the readback and ``CTR_RD``
+log locations, of ``ECC_CORR_CNT`` and of the bucket unit's stage assertion,
+and the build keeps the margin of `Constraints`_.
 
 =========================================  ===========  ===========  ===========
 Figure                                     Default      Build 1      Build 2
 =========================================  ===========  ===========  ===========
-Cells                                      1,358,498    3,638,103    1,393,990
-Registers                                  253,750      611,260      281,944
-Area (um\ :sup:`2`)                        1,119,541    1,704,620    1,090,400
-Worst setup slack, layout estimate         +4 ps        +47 ps       +6 ps
-Worst setup slack, ideal clock             +23.1 ps     +35.0 ps     +62.0 ps
+Cells                                      1,357,410    3,652,309    1,393,936
+Registers                                  253,775      611,285      281,975
+Area (um\ :sup:`2`)                        1,119,555    1,705,615    1,090,449
+Worst setup slack, layout estimate         +10 ps       +33 ps       +3 ps
+Worst setup slack, ideal clock             +47.0 ps     +37.4 ps     +26.6 ps
 Failing endpoints, ideal clock             0            0            0
+Wall time                                  10 min       20 min       10 min
+Peak memory                                3.8 GB       9.2 GB       3.7 GB
 =========================================  ===========  ===========  ===========
 
 All three builds meet the clock by both figures, so ``make synth`` passes on
-each. The worst path of the default build and of build 2 is cycle 2 of a
-tree level (from the stored child types through the counts to
-``child_low_r``), and that of build 1 is the completion unit's address
-select in the command engine (``slot_r`` to ``entry_cpl_addr_r``).
+each. The layout estimate counts the 40 ps margin, so the estimate leaves
+that much more at 1,667 ps. The worst path of the default build is cycle 2
+of a tree level (from the stored child types through the counts to
+``child_low_r``), that of build 1 the same cycle's range flags (from the
+base syndrome to ``child_over_r``), and that of build 2 the scrubber's
+round-robin pick (``waiting_r`` to ``after_pick_r``), with cycle 2 of a tree
+level 0.1 ps behind it.
 
 The worst slack of each register group, with ideal clocks:
 
 =========================================  =========  =========  =========
 Group                                      Default    Build 1    Build 2
 =========================================  =========  =========  =========
-Tree level, cycle 1 (read, syndrome)       +48.3 ps   +170.2 ps  +82.5 ps
-Tree level, cycle 2 (correct, count, add)  +23.1 ps   +109.0 ps  +62.0 ps
-Tree level, cycle 3 (child select)         +200.4 ps  +91.4 ps   +296.5 ps
-Tree leaf                                  +447.7 ps  +391.2 ps  +574.1 ps
-Tree access register                       +221.6 ps  +224.7 ps  +301.1 ps
-Bucket stage, cycle 1 (read, syndrome)     +270.7 ps  +353.5 ps  +263.7 ps
-Bucket stage, cycle 2 (correct, compare)   +449.7 ps  +258.3 ps  +463.4 ps
-Bucket stage, cycle 3 (match, merge)       +171.0 ps  +290.3 ps  +177.1 ps
-Bucket unit, other                         +171.0 ps  +208.2 ps  +80.1 ps
-Command engine, fetch address add          +166.9 ps  +264.0 ps  +173.9 ps
-Command engine, completion address adds    +580.9 ps  +509.4 ps  +787.5 ps
-Command engine, readback page              +463.6 ps  +670.0 ps  +552.7 ps
-Command engine, any                        +93.0 ps   +35.0 ps   +138.4 ps
-Key extractor                              +664.8 ps  +356.3 ps  +709.5 ps
-Generation unit                            +513.7 ps  +482.9 ps  +508.1 ps
-Resolver                                   +139.2 ps  +405.0 ps  +127.3 ps
-Overflow bank                              +112.9 ps  +170.1 ps  +114.7 ps
-Counters                                   +223.2 ps  +202.5 ps  +263.4 ps
-Scrubber                                   +115.4 ps  +413.8 ps  +100.3 ps
-Register block                             +84.8 ps   +128.8 ps  +88.2 ps
+Tree level, cycle 1 (read, syndrome)       +113.8 ps  +124.7 ps  +158.2 ps
+Tree level, cycle 2 (correct, count, add)  +47.0 ps   +37.4 ps   +26.7 ps
+Tree level, cycle 3 (child select)         +165.1 ps  +115.3 ps  +307.6 ps
+Tree leaf                                  +402.5 ps  +586.8 ps  +583.4 ps
+Tree access register                       +164.2 ps  +203.9 ps  +374.7 ps
+Bucket stage, cycle 1 (read, syndrome)     +257.9 ps  +392.2 ps  +311.3 ps
+Bucket stage, cycle 2 (correct, compare)   +435.2 ps  +368.5 ps  +476.4 ps
+Bucket stage, cycle 3 (match, merge)       +114.7 ps  +425.7 ps  +294.5 ps
+Bucket unit, other                         +114.7 ps  +234.0 ps  +176.9 ps
+Command engine, fetch address add          +159.8 ps  +286.0 ps  +171.0 ps
+Command engine, completion address adds    +536.2 ps  +417.2 ps  +777.2 ps
+Command engine, readback page              +642.3 ps  +575.8 ps  +492.0 ps
+Command engine, any                        +159.8 ps  +173.8 ps  +158.5 ps
+Key extractor                              +696.2 ps  +386.5 ps  +708.7 ps
+Generation unit                            +508.9 ps  +278.5 ps  +470.7 ps
+Resolver                                   +145.3 ps  +203.1 ps  +97.6 ps
+Overflow bank                              +131.8 ps  +204.4 ps  +168.1 ps
+Counters                                   +205.7 ps  +226.9 ps  +187.9 ps
+Scrubber                                   +61.5 ps   +456.0 ps  +26.6 ps
+Register block                             +98.3 ps   +186.3 ps  +191.1 ps
 =========================================  =========  =========  =========
 
-Two paths missed in the runs on the way to this RTL, and each was fixed in
-the RTL at the first attempt.
+Build margin
+  The three mends came to ``make synth`` before the margin. On that netlist
+  the default build passed with +0.7 ps with ideal clocks (the scrubber's
+  pick) and +1 ps by the estimate, build 1 with +101.1 ps, and build 2
+  missed by 15.0 ps at one endpoint, in cycle 2 of a tree level
+  (``node_word_r[13]`` to ``child_low_r[23]`` of level 1 of tree 0), a
+  path with +62.0 ps in the Release 1.0 run and whose RTL had not changed.
+  The first attempt moved the counting of the stored child types into cycle
+  1 of the tree level, with 68 more registers a level, and cycle 2 of build
+  2 went to +220.8 ps. Build 2 then missed by 19.1 ps in the scrubber's pick
+  and by 6.8 ps in the overflow bank's priority tree, units whose RTL had
+  not changed either, so the misses followed the spare time rather than
+  the logic, and that RTL change was not kept. The second attempt was the
+  build margin, which gave the figures above with the RTL as it stands.
+  Synthesis is repeatable: two runs of build 2 on the same RTL and
+  constraints gave the same netlist figures.
+
+Two paths missed in the runs on the way to the Release 1.0 RTL, and each was
+fixed in the RTL at the first attempt.
 
 Tree level child types
   Build 2 missed by 11.6 ps at ``child_low_r[22]`` and ``child_carry_r[7]``
@@ -142,7 +179,7 @@ Readback page
   Yosys showed the function equal to the 52-bit increment for every input,
   the assertion ``a_page_next_current`` compares the two in every
   simulation, and the engine's unit tests and the readback tests passed on
-  it. The runs in the tables above are of this RTL.
+  it. The RTL of the tables above has this change.
 
 Synthesis trades spare time for area: its log notes that the clock looks
 loose and that it gives slack back for area. The slack of a path after
@@ -154,10 +191,10 @@ scrubber went from -110.1 ps to +12.0 ps and cycle 2 of a tree level from
 +134.5 ps to -11.6 ps. The last two runs of the default build differed only
 in the executor's page add, and between them cycle 2 of a tree level went
 from +93.4 ps to +23.1 ps. The readback page miss above came the same way.
-We have not tried a synthesis setting that keeps a margin on the
-ideal-clock figure, so a change anywhere in the block can still move one of
-today's paths below zero, and ``make synth`` on all three builds must be run
-again after every RTL change.
+The build margin of `Constraints`_ now keeps 26.6 ps or more on every
+build, but a change anywhere in the block can still move a path by more
+than that, so ``make synth`` on all three builds must be run again after
+every RTL change.
 
 Scrub report. ``cla_gen`` hands finished scrubs back to the scrubber in
 round-robin order over the units. It kept the last reported unit in
