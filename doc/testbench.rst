@@ -629,27 +629,26 @@ Last measurement
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage JOBS=6`` from start
-to end, pinned to six cores of an eight-core machine, on the coverage build
-(``ipv4-t1-n12-b8-o32-d292-2048-512-2048``) and the RTL of this release,
-with every test of the list. The other two cores ran ``.ci/run`` for part
-of the time. The target exited 0 after 2,132 s.
+to end on an eight-core machine, on the coverage build
+(``ipv4-t1-n12-b8-o32-d292-2048-512-2048``) and the RTL with the mends of
+the readback log location, the corrected-error count and the bucket unit's
+stage assertion, with every test of the list. Other simulations and a
+full-size synthesis run shared the machine. The target exited 0 after
+2,524 s.
 
 =========  =====  ======  ========  ===========================================
 Pass       Tests  Passed  Known     Wall time on six jobs
                           failures
 =========  =====  ======  ========  ===========================================
-Top-level  82     82      0         1,212 s with the build of the instrumented
+Top-level  85     85      0         1,829 s with the build of the instrumented
                                     testbench
-Unit       67     67      0         913 s
+Unit       70     70      0         691 s
 =========  =====  ======  ========  ===========================================
 
-The longest top-level tests were ``ecc_scrub_pass`` (388 s) and
-``ecc_scrub_part`` (336 s). Lines and branches of the unit and top-level
+The longest top-level tests were ``ecc_scrub_pass`` (777 s) and
+``ecc_scrub_part`` (671 s). Lines and branches of the unit and top-level
 passes alone were not worked out for this run. Together they give 99.6% of
-lines (2,807 of 2,818) and 98.3% of branches (849 of 864). A first start of
-the same run with three jobs, beside three full-size synthesis runs, had
-built about a quarter of the instrumented testbench after 40 minutes, and
-was stopped and started again with six jobs.
+lines (2,836 of 2,847) and 98.3% of branches (849 of 864).
 
 The run of the previous release stopped every top-level test and the six
 bank unit tests at the first clock edge the first time, because the check
@@ -665,21 +664,21 @@ Unit          Files                                   Lines                   Br
 ============  ======================================  ======================  ======================
 ``cla_key``   ``cla_key``                             100.0% (41 of 41)       100.0% (4 of 4)
 ``cla_gen``   ``cla_gen``                             100.0% (151 of 151)     100.0% (52 of 52)
-``cla_tree``  ``cla_tree``, ``_count``, ``_leaf``,    99.5% (558 of 561)      97.7% (127 of 130)
+``cla_tree``  ``cla_tree``, ``_count``, ``_leaf``,    99.5% (553 of 556)      97.7% (127 of 130)
               ``_level``
 ``cla_bkt``   ``cla_bkt``, ``_stage``,                100.0% (237 of 237)     100.0% (74 of 74)
               ``cla_rule_match``
 ``cla_ovf``   ``cla_ovf``, ``_entry``, ``_syndrome``  100.0% (199 of 199)     100.0% (50 of 50)
 ``cla_res``   ``cla_res``, ``_action``                100.0% (244 of 244)     100.0% (76 of 76)
 ``cla_ctr``   ``cla_ctr``                             100.0% (246 of 246)     98.9% (89 of 90)
-``cla_upd``   ``cla_upd``, ``_cpl``, ``_exec``,       99.6% (496 of 498)      98.8% (158 of 160)
+``cla_upd``   ``cla_upd``, ``_cpl``, ``_exec``,       99.6% (530 of 532)      98.8% (158 of 160)
               ``_fetch``
 ``cla_ecc``   ``cla_ecc``                             97.2% (205 of 211)      93.9% (62 of 66)
 ``cla_csr``   ``cla_csr``, ``_count``, ``_events``,   100.0% (323 of 323)     100.0% (104 of 104)
               ``_log``
 ``cla_top``   ``cla_top``                             100.0% (8 of 8)         no points
 Common        ``common/*``                            100.0% (99 of 99)       91.4% (53 of 58)
-Total                                                 99.6% (2,807 of 2,818)  98.3% (849 of 864)
+Total                                                 99.6% (2,836 of 2,847)  98.3% (849 of 864)
 ============  ======================================  ======================  ======================
 
 The points left unreached, with their reasons:
@@ -1003,6 +1002,14 @@ the test list that ``make release`` gives each, with ``JOBS=2``.
 
 ``ovf_directed`` now passes on the ``min`` build of part 5 too, but the
 list still leaves it out.
+
+The table above is of the Release 1.0 RTL. The tests of part 2 then ran
+again on the RTL with the mends of the readback log location, the
+corrected-error count and the bucket unit's stage assertion, as ``make
+test`` with the list of ``make ci-long`` and ``JOBS=2``: all nine passed in
+609 s of wall time with the same figures, in 232, 172, 154, 131, 123, 68,
+106, 101 and 42 s in the order of the table below. The other parts were not
+run again on that RTL.
 
 =======================  =============================  ====  =======  =========  =====================================
 Test                     Short form in CI               Seed  Result   Wall time  Figures
