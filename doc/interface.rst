@@ -332,9 +332,10 @@ lookup (unless the lookup also met an uncorrectable or malformed word) and
 writes a ``LOOKUP_CORR`` entry (see `Error log`_). The log entry
 and the per-table counts name the first uncorrectable or malformed word the
 lookup met (in the lowest-numbered tree that had one, the bank after the
-trees), else the first corrected one. Among words read together, a node's
-content comes before its base, a bucket's VIS word before its slots, and an
-overflow entry's slot word before its visibility bits.
+trees), else the first corrected one. Among words read together, an
+uncorrectable word comes before a malformed one, a node's content before its
+base, a bucket's VIS word before its slots, and an overflow entry's slot word
+before its visibility bits.
 
 The location of a malformed word is the root (table ``ROOT``, stage and index
 0) for a bad root; the node content (``NODE``) for ``cuts = 0``, a used
