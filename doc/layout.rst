@@ -291,14 +291,10 @@ other jobs:
   as the make include stood then, and ``make pnr-layout -o synth`` on the
   same netlist passed (+241.9 ps and +4.8 ps, 151,749 cells, 32 minutes of
   flow).
-* ``make test`` ran only ``builder_update_seed43`` on the reduced build, on
-  the RTL before the counter row pins (``make test`` with the parameters of
-  ``PNR_BUILD``, ``TESTS=builder_update_seed43`` and ``JOBS=1``), which
-  passed in 16 s in the simulator. The other tests of the list were not run
-  on it. The checks of the earlier release on it (66 of 69 tests passed,
-  ``latency`` 36 cycles, ``regs_header`` failing by design because the
-  register header gives the full depths, ``ovf_directed`` failing on this
-  build shape) are of still older RTL.
+* ``make test`` with the parameters of ``PNR_BUILD`` and ``JOBS=6`` ran
+  the whole list on the reduced build, on the current RTL: all 158 tests
+  passed in 141 s of wall time, with a latency of 36 cycles and a write gap
+  of at most 70 cycles.
 
 Not run: a DRC or LVS check beyond the router's own, a power estimate from
 simulated activity, and the layout of any other build.

@@ -871,31 +871,26 @@ and only a hang ends at that limit. Each run has a limit of its own, and
 the first run of a testbench gets ``BUILD_TIMEOUT`` more for the compile.
 
 The table gives the time of each step in one run of ``taskset -c 0,1 bash
-.ci/run`` on a clean clone of the release form, with CI=true and an empty
-HOME, on an eight-core machine whose other six cores ran ``make coverage``,
-``make release``, synthesis and simulations, all pinned off cores 0 and 1
-(a load average of 5 to 16). The run took 3,268 s and passed all 432
-checks. The steps took 7,724 s of processor time.
+.ci/run`` on a clean clone of the current form, with CI=true and an empty
+HOME, on an eight-core machine whose other six cores ran ``make release
+JOBS=4`` and other simulations, all pinned off cores 0 and 1. The run took
+1,914 s and passed all 450 checks. The steps took 3,760 s of processor time.
 
 ====================  =================================================  ==========  ==========
 Step                  Command                                            Wall time   Processor
 ====================  =================================================  ==========  ==========
-``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      1,488 s     2,269 s
-``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      2,380 s     2,409 s
-``lint``              ``make lint LINT_JOBS=1``                          741 s       740 s
-``formal``            ``make formal``                                    432 s       468 s
-``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       355 s       588 s
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         295 s       430 s
-``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      196 s       347 s
-``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 171 s       234 s
-``corner_min``        ``make test PROFILE=min ...``                      104 s       138 s
-``elab`` (three)      ``make elab`` on three builds                      15 s        12 s
-``venv``, ``cases``   ``make venv cases`` on five builds                 84 s        56 s
+``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      1,122 s     1,113 s
+``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      1,026 s     1,026 s
+``lint``              ``make lint LINT_JOBS=1``                          529 s       519 s
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       254 s       254 s
+``formal``            ``make formal``                                    243 s       246 s
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         198 s       196 s
+``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      170 s       169 s
+``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 105 s       103 s
+``corner_min``        ``make test PROFILE=min ...``                      86 s        85 s
+``elab`` (three)      ``make elab`` on three builds                      12 s        9 s
+``venv``, ``cases``   ``make venv cases`` on five builds                 18 s        21 s
 ====================  =================================================  ==========  ==========
-
-The run before, on the previous release's RTL, took 4,544 s at a load
-average of 7 to 19, and its two parts of the default list took 3,144 and
-2,745 s of processor time. We have not worked out why this run took less.
 
 ``dv/tests/durations.txt`` holds the test times of an earlier two-core run
 of a form with four parts, which only set the order and the dealing of the
@@ -942,15 +937,11 @@ Parts 3 to 6 run with ``SKIP_REPEATS=1``, described below.
 Last run
 ^^^^^^^^
 
-The last run was ``make release JOBS=2`` on the RTL of this release, on an
-eight-core machine that also ran ``make coverage``, full-size synthesis,
-the layout, ``.ci/run`` and other simulations (load average 20 to 30). The
-wall time of a part is the one its runner printed, and that of a test
-includes the compile of its testbench where it was the first to need it.
-Parts 1 to 3 ran in that run, which was then stopped at the start of part
-4, because the list of the largest corner build cannot end in the time of a
-session. Part 4 and parts 5 to 8 then ran on their own, with the build and
-the test list that ``make release`` gives each, with ``JOBS=2``.
+The last run was ``make release JOBS=4`` on the current RTL, pinned to six
+cores of an eight-core machine whose other two cores ran ``.ci/run``. It
+passed in 752 s of wall time. The wall time of a part is the one its runner
+printed, and that of a test includes the compile of its testbench where it
+was the first to need it.
 
 .. list-table::
    :header-rows: 1
@@ -967,73 +958,64 @@ the test list that ``make release`` gives each, with ``JOBS=2``.
        overflow entries)
    * - 2
      - Passed, 9 of 9
-     - 849 s
+     - 207 s
      - See the next table
    * - 3
-     - Passed, 79 of 79 (unit tests that repeat the default run skipped)
-     - 370 s
+     - Passed, 82 of 82 (unit tests that repeat the default run skipped)
+     - 89 s
      - Latency 96 cycles, no stall or bubble over 20,000 keys, write gap at
        most 115 cycles (114 at ``UPD_SHARE = 16``), ``CTR_RD`` in 36, 150
        and 153 cycles (idle, keys in 119 of 120 cycles, keys on every
        cycle)
    * - 4
-     - Stopped when the session's time ran out, after 5 of its 85 tests had
-       ended, all passed
-     - not printed
-     - ``throughput_200k`` (20,000 keys), ``random_lookup``,
-       ``host_write_rate_seed30``, ``ecc_lookup_single`` and
-       ``tree_malformed`` passed
+     - Passed, 88 of 88
+     - 237 s
+     - Latency 96 cycles, no stall or bubble over 20,000 keys, write gap at
+       most 118 cycles (115 and 114 with ``CTR_RD``, the second at
+       ``UPD_SHARE = 16``), ``CTR_RD`` in 36, 150 and 153 cycles
    * - 5
-     - Passed, 75 of 75 (``ovf_directed`` left out by the list)
-     - 286 s
+     - Passed, 78 of 78 (``ovf_directed`` left out by the list)
+     - 20 s
      - Latency 34 cycles, write gap at most 66 cycles
    * - 6
-     - Passed, 60 of 60
-     - 857 s
+     - Passed, 63 of 63
+     - 91 s
      - Latency 64 cycles, write gap at most 86 cycles
    * - 7
      - Passed
-     - 126 s
+     - 19 s
      - Latency 63, FIFO depth 128, no stall or bubble over 30,000 keys
    * - 8
      - Passed
-     - 120 s
+     - 17 s
      - Latency 60, FIFO depth 64, no stall or bubble over 30,000 keys
 
-``ovf_directed`` now passes on the ``min`` build of part 5 too, but the
-list still leaves it out.
-
-The table above is of the Release 1.0 RTL. The tests of part 2 then ran
-again on the RTL with the mends of the readback log location, the
-corrected-error count and the bucket unit's stage assertion, as ``make
-test`` with the list of ``make ci-long`` and ``JOBS=2``: all nine passed in
-609 s of wall time with the same figures, in 232, 172, 154, 131, 123, 68,
-106, 101 and 42 s in the order of the table below. The other parts were not
-run again on that RTL.
+The list of part 5 leaves out ``ovf_directed``, which also passes on that
+build.
 
 =======================  =============================  ====  =======  =========  =====================================
 Test                     Short form in CI               Seed  Result   Wall time  Figures
 =======================  =============================  ====  =======  =========  =====================================
-``ecc_scrub_pass``       None                           88    Passed   216 s      Scrub pass in 1,966,077 cycles with
+``ecc_scrub_pass``       None                           88    Passed   91 s       Scrub pass in 1,966,077 cycles with
                                                                                   keys in 119 of 120 cycles (bound
                                                                                   4,318,528)
-``ecc_scrub_part``       ``ecc_scrub_part_early``       91    Passed   288 s      Both copies of the counter pair
+``ecc_scrub_part``       ``ecc_scrub_part_early``       91    Passed   113 s      Both copies of the counter pair
                                                                                   corrected at 184,630 and 1,167,475
                                                                                   cycles, 1,537 parser stall cycles
-``ecc_scrub_words``      ``ecc_scrub_words_early``      83    Passed   217 s      Idle pass of 168,616 words in
+``ecc_scrub_words``      ``ecc_scrub_words_early``      83    Passed   111 s      Idle pass of 168,616 words in
                                                                                   250,111 cycles (bound 1,368,928),
                                                                                   second pass 252,162 cycles
-``ecc_scrub_rate``       ``ecc_scrub_rate_short``       85    Passed   171 s      No stall or bubble over 200,000 keys
+``ecc_scrub_rate``       ``ecc_scrub_rate_short``       85    Passed   79 s       No stall or bubble over 200,000 keys
                                                                                   with the scrubber running
-``ecc_scrub_race``       ``ecc_scrub_race_early``       87    Passed   186 s      4 host writes with the scrubber
+``ecc_scrub_race``       ``ecc_scrub_race_early``       87    Passed   93 s       4 host writes with the scrubber
                                                                                   within two words, none timed out
-``scrub_action_race``    ``scrub_action_race_short``    92    Passed   118 s      24 races on action records, the host
+``scrub_action_race``    ``scrub_action_race_short``    92    Passed   52 s       24 races on action records, the host
                                                                                   first in 10 and the scrubber in 14
-``scrub_window_sweep``   ``scrub_window_sweep_short``   93    Passed   111 s      14 action and 11 visibility races,
+``scrub_window_sweep``   ``scrub_window_sweep_short``   93    Passed   41 s       14 action and 11 visibility races,
                                                                                   every offset from 3 to two past the
                                                                                   scrub's return
-``soak_mix_long``        ``soak_mix``                   103   Passed   277 s      No mismatch
-``soak_mix_seed2``       None                           102   Passed   58 s       No mismatch
+``soak_mix_long``        ``soak_mix``                   103   Passed   73 s       No mismatch
+``soak_mix_seed2``       None                           102   Passed   19 s       No mismatch
 =======================  =============================  ====  =======  =========  =====================================
 
 A unit test whose testbench top takes none of the parameters that differ from
