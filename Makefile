@@ -161,9 +161,14 @@ lint-build:
 
 # Simulation
 
+# The venv sees the host's packages, so a host that already has the pinned
+# versions needs no registry. A missing or other version is installed into
+# the venv, where it comes first.
 $(VENV)/.done: Makefile
-	test -x $(PYTHON) || $(HOST_PYTHON) -m venv $(VENV)
-	$(PYTHON) -m pip install --quiet --disable-pip-version-check $(PY_PACKAGES)
+	test -x $(PYTHON) || $(HOST_PYTHON) -m venv --system-site-packages $(VENV)
+	$(PYTHON) -c 'import sys, importlib.metadata as m; sys.exit(any(m.version(n) != v \
+	  for n, v in (p.split("==") for p in sys.argv[1:])))' $(PY_PACKAGES) 2> /dev/null || \
+	  $(PYTHON) -m pip install --quiet --disable-pip-version-check $(PY_PACKAGES)
 	touch $@
 
 venv: $(VENV)/.done
