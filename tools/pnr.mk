@@ -6,6 +6,7 @@ PNR_CORES ?= $(JOBS)
 PNR_DIR    = build/pnr/$(BUILD_NAME)
 PNR_FLOW   = $(PNR_DIR)/flow
 PNR_CONFIG := syn/layout/config.mk
+PNR_SDC    := syn/layout/cla_top.sdc
 PNR_REPORTS = $(PNR_FLOW)/reports/asap7/$(TOP)/base
 PNR_LOGS    = $(PNR_FLOW)/logs/asap7/$(TOP)/base
 PNR_RESULTS = $(PNR_FLOW)/results/asap7/$(TOP)/base
@@ -67,7 +68,8 @@ pnr-layout: pnr-synth
 
 pnr-summary:
 	@$(HOST_PYTHON) syn/layout/summary.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  --results $(PNR_RESULTS) --build $(BUILD_NAME) --out $(PNR_DIR)/summary.txt
+	  --results $(PNR_RESULTS) --build $(BUILD_NAME) --sdc $(SYNTH_SDC) --sdc $(PNR_SDC) \
+	  --trees $(NUM_TREES) --out $(PNR_DIR)/summary.txt
 
 # eqcheck: the synthesized netlist against the RTL, with the stages of its
 # run. The router keeps every register and its name, so the routed netlist is
