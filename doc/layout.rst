@@ -91,15 +91,7 @@ with separate minimum and maximum delays on every port. Before placement only
 the data inputs are timed, because the reset reaches every register and has
 no buffer tree yet. ``syn/layout/reset_timing.tcl`` adds the reset's delays
 at the clock tree step, and every later step reads them with the rest of the
-SDC. After the final report ``syn/layout/corner_report.tcl`` writes the setup
-and hold slack of each corner.
-
-``syn/layout/summary.py`` then reads the flow's reports and prints the
-figures below. It fails when a step did not finish, a report or a section of
-one is missing or a line does not parse, and it fails the run when setup or
-hold slack is negative at either corner or the router left a DRC violation.
-The detailed route step of the flow stops with an error when a net is left
-unrouted, so a finished route step means that every net was routed.
+SDC.
 
 The slack checks of ``make synth`` are printed for the reduced build but do
 not stop the layout, because the layout is judged after route. A netlist that
@@ -116,6 +108,74 @@ page "Synthesis timing").
 ``four_rule`` and ``random_lookup`` on it from unknown values (see
 `Equivalence`_ and `Gate-level run`_).
 
+Layout checks
+-------------
+
+After the final report of the flow, ``syn/layout/corner_report.tcl`` writes
+the slack and the electrical violations of each corner, and
+``syn/layout/layout_checks.tcl`` checks the routed design in the same
+session, with the final parasitics and constraints loaded. Both use only
+OpenROAD's own commands. ``syn/layout/summary.py`` then reads these reports
+and the flow's own, and prints the figures below. It fails when a step did
+not finish, a report or a line of one is missing or a line does not parse.
+It fails the run when any of these checks misses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Check
+     - How it is made
+     - Fails on
+   * - Slack
+     - Worst setup and hold slack at ``WC`` and ``BC``
+     - a negative slack
+   * - Router DRC
+     - The router's violation report, against its own count
+     - any violation
+   * - Every net routed
+     - Every net other than power and ground with two or more pins
+       (instance and block terminals) must have a wire with at least one
+       shape in the final database
+     - an unrouted net, or no net examined
+   * - Stated clock
+     - The period of ``clk`` in ``6_final.sdc`` and in the final timing
+       must equal ``clock_period`` of ``syn/cla_top.sdc`` and of
+       ``syn/layout/cla_top.sdc``
+     - a mismatch
+   * - Port delays
+     - The constraints that the final timing holds are written out and read
+       back. Every input except the clock and every output must have a
+       minimum and a maximum delay, each for both edges.
+     - a missing delay, or no port
+   * - Unconstrained endpoints
+     - Endpoints that an unconstrained path reaches, late or early
+     - any such endpoint, or no endpoint
+   * - Units
+     - Cells whose names hold each unit instance of ``cla_top``, with
+       ``u_tree`` and ``u_bkt`` for every tree
+     - a unit without cells
+
+OpenSTA's ``check_setup`` is not used for the port delays, because it takes
+a port with only a maximum or only a minimum delay as constrained. On a small
+design an input without its minimum delay and an output without its maximum
+delay both passed it, and the check above found both. The same holds for its
+unconstrained endpoints, which it counts only where no clocked path arrives.
+
+The netlist is flat, and only registers and macros keep their hierarchical
+names (``g_tree[0].u_bkt.head_best_r``). Combinational cells and the
+router's buffers get generated names, so the cell count of a unit is mostly
+its registers and the rest of the cells are listed as other. A unit that
+synthesis dropped still fails the check, because its registers and macros go
+with it.
+
+The counts of maximum slew, capacitance and fanout violations at each corner
+are printed but do not fail the run. The line for the whole design counts a
+pin that violates at any corner once, and it must lie between the largest
+count of a corner and their sum, or the summary fails, so that a report that
+was read wrongly cannot pass as zero. Note that neither the ASAP7 libraries
+nor our constraints set a fanout limit, so the fanout count is always zero.
+
 Results
 -------
 
@@ -123,6 +183,8 @@ The figures are from one run of ``make pnr JOBS=2`` on the reduced build
 (``min-t1-n4-b4-o8-d292-2048-512-2048``) and the current RTL, after
 detailed route. The clock is 1,667 ps at both corners, and the power is the
 flow's estimate with its default switching activity, not from a simulation.
+The figures of the layout checks come from the flow's final report step run
+again on a copy of the same layout (see `What was run`_).
 
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
@@ -132,6 +194,9 @@ Setup TNS                           0 ps             0 ps
 Hold WNS                            +32.9 ps         +10.9 ps
 Hold TNS                            0 ps             0 ps
 Total power                         172 mW           190 mW
+Max slew violations                 0                0
+Max capacitance violations          0                0
+Max fanout violations               0                0
 ==================================  ===============  ===============
 
 .. list-table::
@@ -151,8 +216,41 @@ Total power                         172 mW           190 mW
      - 42.1 %
    * - Router DRC violations
      - 0
-   * - Unrouted nets
+   * - Unrouted nets, of 148,205 examined
      - 0
+   * - Ports without a minimum or maximum delay, of 777 inputs (clock
+       left out) and 548 outputs
+     - 0
+   * - Unconstrained endpoints, of 38,504
+     - 0
+   * - Clock period in ``6_final.sdc`` and in the final timing
+     - 1,667 ps
+
+The worst slew and capacitance checks pass by 49.2 ps and 15.4 fF (the
+flow's report over both corners). The units hold these cells and macros:
+
+====================  ========  ======
+Unit                  Cells     Macros
+====================  ========  ======
+``u_key``             875       0
+``u_gen``             772       0
+``u_key_pipe``        912       0
+``u_meta_pipe``       1,073     0
+``u_ovf``             4,508     0
+``u_res``             2,247     5
+``u_ctr``             1,396     48
+``u_ecc``             287       0
+``u_upd``             4,150     0
+``u_csr``             4,426     0
+``g_tree[0].u_tree``  7,459     14
+``g_tree[0].u_bkt``   3,929     12
+Other                 112,182   0
+====================  ========  ======
+
+The cells of the units and the other cells add up to the 157,064 standard
+cells without the 12,848 tap cells. The units hold 32,034 cells against the
+31,279 registers of the netlist, because the router names the 755 tie cells
+that it puts at macro and register pins after their macro or register.
 
 The layout met the 1,667 ps clock at both corners at the first attempt, as
 the runs on earlier RTL did. The same RTL laid out from a netlist built
@@ -295,6 +393,47 @@ other jobs:
   the whole list on the reduced build, on the current RTL: all 158 tests
   passed in 141 s of wall time, with a latency of 36 cycles and a write gap
   of at most 70 cycles.
+* The layout checks, on the layout of a ``make pnr`` run of the current RTL
+  made before they existed (every step passed, with the figures above). The
+  flow's final report step was run again on a copy of that run's flow
+  folder with the new scripts, which took 30 s, and ``make pnr-summary``
+  then passed with the figures of the checks above. The same scripts ran on
+  copies of the layout or its reports with one fault planted in each, and
+  the summary failed on every fault but the last, which only moves the
+  electrical counts:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 45 55
+
+     * - Planted fault
+       - Summary
+     * - Wire of net ``u_key.coarse_len_r[0]`` removed from the database
+       - 1 unrouted net
+     * - The 287 cells of ``u_ecc`` renamed
+       - no cells in ``u_ecc``
+     * - Minimum input delay of ``i_axi_rdata[5]`` removed from the final
+         constraints
+       - 1 missing port delay, 12 unconstrained endpoints
+     * - Maximum output delay of ``o_irq`` removed
+       - 1 missing port delay, 1 unconstrained endpoint (``o_irq``)
+     * - Both delays of ``i_rst_n`` removed
+       - 2 missing port delays, 5,874 unconstrained endpoints
+     * - A 1,700 ps clock in ``6_final.sdc``
+       - clock period mismatch
+     * - ``clock_period`` of 1,600 ps in ``syn/layout/cla_top.sdc``
+       - clock period mismatch
+     * - ``clock_period`` set by an expression
+       - line not parsed
+     * - Negative hold slack at ``BC`` in the corner report
+       - hold slack at ``BC``
+     * - A design count of slew violations above the sum of the corners
+       - counts do not add up
+     * - A maximum transition of 60 ps and a maximum fanout of 20 added to
+         the final constraints
+       - passes, with 175,486 and 32,045 slew violations at ``WC`` and
+         ``BC`` and 1,829 fanout violations at each
 
 Not run: a DRC or LVS check beyond the router's own, a power estimate from
-simulated activity, and the layout of any other build.
+simulated activity, the layout of any other build, and a whole ``make pnr``
+with the layout checks in place.
