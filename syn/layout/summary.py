@@ -320,6 +320,11 @@ def main():
               if slacks[(corner, check)][0] < 0]
     if drc:
         misses.append(f"{drc} DRC violations")
+    # The libraries set no fanout limit, so only slew and load can be violated
+    for index, kind in enumerate(ELECTRICAL[:2]):
+        for corner in CORNERS:
+            if electrical[corner][index]:
+                misses.append(f"{electrical[corner][index]} {kind} violations at {corner}")
     if checks["unrouted"]:
         misses.append(f"{len(checks['unrouted'])} unrouted nets ({some_of(checks['unrouted'])})")
     if checks["port_misses"]:
