@@ -26,6 +26,10 @@ RULE_SLOTS      ?= $(DEFAULT_RULE_SLOTS)
 ACTIONS         ?= $(DEFAULT_ACTIONS)
 BUILD_DEFINES := $(strip $(foreach d,$(DEPTHS),$(if $(filter-out $(DEFAULT_$(d)),$($(d))),CLA_$(d)=$($(d)))))
 
+# Clock period of the specification's 600 MHz, which both constraint files
+# must state
+CLOCK_PERIOD_PS := 1667
+
 # Reduced build of the layout (make pnr), see the README
 PNR_BUILD := PROFILE=min NUM_TREES=1 NODE_STAGES=4 BUCKET_STAGES=4 OVF_ENTRIES=8 \
 	NODES_PER_TREE=292 LEAVES_PER_TREE=2048 RULE_SLOTS=512 ACTIONS=2048

@@ -258,6 +258,8 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--sdc", action="append", required=True,
                         help="constraints whose clock_period the layout must have")
+    parser.add_argument("--period", type=float, required=True,
+                        help="clock period of the specification, in ps")
     parser.add_argument("--trees", type=int, required=True)
     parser.add_argument("--out")
     args = parser.parse_args()
@@ -334,8 +336,10 @@ def main():
         misses.append(f"{len(checks['unconstrained'])} unconstrained endpoints "
                       f"({some_of(checks['unconstrained'])})")
 
-    # The stated clock, in the final constraints, the final timing and both sources
-    periods = {"6_final.sdc": period, "the final timing": checks["clocks"]["clk"]}
+    # The stated clock, in the specification, the final constraints, the final
+    # timing and both sources
+    periods = {"the specification": args.period, "6_final.sdc": period,
+               "the final timing": checks["clocks"]["clk"]}
     periods.update(source_periods)
     if len({round(value, 3) for value in periods.values()}) != 1:
         misses.append("clock period " + ", ".join(f"{value:g} ps in {name}"
