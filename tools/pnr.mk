@@ -69,7 +69,7 @@ pnr-layout: pnr-synth
 pnr-summary:
 	@$(HOST_PYTHON) syn/layout/summary.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
 	  --results $(PNR_RESULTS) --build $(BUILD_NAME) --sdc $(SYNTH_SDC) --sdc $(PNR_SDC) \
-	  --trees $(NUM_TREES) --out $(PNR_DIR)/summary.txt
+	  --period $(CLOCK_PERIOD_PS) --trees $(NUM_TREES) --out $(PNR_DIR)/summary.txt
 
 # eqcheck: the synthesized netlist against the RTL, with the stages of its
 # run. The router keeps every register and its name, so the routed netlist is

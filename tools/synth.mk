@@ -48,9 +48,14 @@ synth:
 	  echo "FAIL synth $(BUILD_NAME) (no slack in the FLOW-040 note: $${note:-missing})"; \
 	  exit 1; \
 	fi; \
+	period=$$(echo "$$note" | sed -n 's/.*clock of \([0-9.]*\) ps.*/\1/p'); \
+	if ! awk -v p="$$period" -v s="$(CLOCK_PERIOD_PS)" 'BEGIN { exit !(p != "" && p + 0 == s + 0) }'; then \
+	  echo "FAIL synth $(BUILD_NAME) (clock of $${period:-no} ps in the FLOW-040 note, $(CLOCK_PERIOD_PS) ps stated)"; \
+	  exit 1; \
+	fi; \
 	{ echo "build $(BUILD_NAME)"; \
 	  echo "corner ASAP7 RVT SS NLDM"; \
-	  echo "clock_period_ps $$(echo "$$note" | sed -n 's/.*clock of \([0-9.]*\) ps.*/\1/p')"; \
+	  echo "clock_period_ps $$period"; \
 	  echo "worst_setup_slack_estimate_ps $$slack"; \
 	  cat $(SYNTH_DIR)/summary.txt; } > $(SYNTH_DIR)/timing.txt; \
 	cat $(SYNTH_DIR)/timing.txt; \
