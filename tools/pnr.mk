@@ -14,8 +14,6 @@ PNR_RESULTS = $(PNR_FLOW)/results/asap7/$(TOP)/base
 PNR_EQUIV_TIMEOUT ?= 1800
 PNR_GATE_TESTS    ?= four_rule random_lookup
 PNR_GATE_TIMEOUT  ?= 3600
-# The routed netlist is proved too unless this is 0
-PNR_EQUIV_ROUTED  ?= 1
 
 PNR_CELL_LIBS  = $(SYNTH_CELL_LIBS)
 PNR_PACKAGES   = rtl/pkg/cla_ecc_pkg.sv rtl/pkg/cla_match_pkg.sv rtl/pkg/cla_layout_$(PROFILE).sv \
@@ -82,14 +80,12 @@ pnr-equiv:
 	$(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name synthesized \
 	  --netlist $(SYNTH_DIR)/$(TOP).v --stages $(SYNTH_DIR)/stages \
 	  --work $(PNR_DIR)/equiv/synthesized || status=1; \
-	if [ "$(PNR_EQUIV_ROUTED)" != 0 ]; then \
-	  $(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name routed \
-	    --netlist $(PNR_RESULTS)/6_final.v $(PNR_ROUTED_GOLDEN) \
-	    --work $(PNR_DIR)/equiv/routed || status=1; \
-	  $(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name routed-fault --plant \
-	    --netlist $(PNR_RESULTS)/6_final.v $(PNR_ROUTED_GOLDEN) \
-	    --work $(PNR_DIR)/equiv/routed-fault || status=1; \
-	fi; \
+	$(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name routed \
+	  --netlist $(PNR_RESULTS)/6_final.v $(PNR_ROUTED_GOLDEN) \
+	  --work $(PNR_DIR)/equiv/routed || status=1; \
+	$(HOST_PYTHON) tools/netlist_equiv.py $(PNR_EQUIV_ARGS) --name routed-fault --plant \
+	  --netlist $(PNR_RESULTS)/6_final.v $(PNR_ROUTED_GOLDEN) \
+	  --work $(PNR_DIR)/equiv/routed-fault || status=1; \
 	exit $$status
 
 # Poppy runs top-level tests on the routed netlist from unknown values, with
