@@ -26,9 +26,9 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 set_load 2.0 [all_outputs]
 
 # The synchronous reset reaches every register of the block and gets its
-# buffer tree only at placement, so a flow step that runs before placement
-# sets untimed_reset to 1 and the reset paths are cut there. From placement on
-# the variable is unset and the reset is timed like any other input.
+# buffer tree only at placement, so the synthesis step sets untimed_reset to 1
+# and the reset paths are cut there. The layout reads its own constraints,
+# which time the reset from the clock tree step on.
 if {[info exists untimed_reset] && $untimed_reset} {
   set_false_path -from [get_ports i_rst_n]
 }
