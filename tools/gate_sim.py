@@ -27,6 +27,7 @@ def test_seeds(test_list):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True)
+    parser.add_argument("--name", default="", help="netlist named in the result lines")
     parser.add_argument("--cells", required=True, help="folder of the kit's cell models")
     parser.add_argument("--packages", action="append", default=[], help="RTL packages")
     parser.add_argument("--macros", required=True, help="file list of the macro models")
@@ -41,6 +42,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
 
+    label = f"gate-level {args.name}" if args.name else "gate-level"
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     cells = sorted(glob.glob(os.path.join(args.cells, "*RVT*.v")))
@@ -48,7 +50,7 @@ def main():
     missing = [p for p in [args.netlist, args.macros, args.wrapper, args.tb, str(empty)]
                + args.packages if not Path(p).exists()]
     if missing or not cells:
-        print(f"FAIL gate-level run (missing {missing[0] if missing else 'cell models'})")
+        print(f"FAIL {label} run (missing {missing[0] if missing else 'cell models'})")
         return 1
 
     # The netlist's top is renamed, so that the wrapper takes the testbench's
@@ -56,7 +58,7 @@ def main():
     text = Path(args.netlist).read_text(encoding="utf-8")
     text, renamed = MODULE_RE.subn(r"\1cla_top_netlist", text, count=1)
     if renamed != 1:
-        print(f"FAIL gate-level run (no module cla_top in {args.netlist})")
+        print(f"FAIL {label} run (no module cla_top in {args.netlist})")
         return 1
     netlist = out / "cla_top_netlist.v"
     netlist.write_text(text, encoding="utf-8")
@@ -71,7 +73,7 @@ def main():
     failed = 0
     for test in args.test:
         if test not in seeds or seeds[test][0] != "top":
-            print(f"FAIL gate-level {test} (not a top-level test of {args.tests})")
+            print(f"FAIL {label} {test} (not a top-level test of {args.tests})")
             failed += 1
             continue
         _, seed, extra = seeds[test]
@@ -102,9 +104,9 @@ def main():
         elif int(known[-1][0]) == 0 or int(known[-1][1]) != 0:
             reason = f"{known[-1][1]} of {known[-1][0]} edges with an unknown control output"
         else:
-            print(f"PASS gate-level {test} ({known[-1][0]} edges with every control output known)")
+            print(f"PASS {label} {test} ({known[-1][0]} edges with every control output known)")
             continue
-        print(f"FAIL gate-level {test} ({reason}, log {log})")
+        print(f"FAIL {label} {test} ({reason}, log {log})")
         failed += 1
     return 1 if failed else 0
 
