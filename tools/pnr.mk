@@ -90,12 +90,19 @@ pnr-equiv:
 	fi; \
 	exit $$status
 
-# Poppy runs top-level tests on the routed netlist from unknown values, with
-# the kit's cell models and our macro models
+# Poppy runs top-level tests from unknown values on the synthesized and the
+# routed netlist, with the kit's cell models and our macro models
+PNR_GATE_ARGS = --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
+	$(addprefix --packages ,$(PNR_PACKAGES)) \
+	--macros $(MACRO_F) --wrapper dv/gates/cla_top_gates.sv --tb dv/tb/cla_tb.f \
+	--tests $(TEST_LIST) $(addprefix --test ,$(PNR_GATE_TESTS)) \
+	$(addprefix --param ,$(TOP_PARAMS)) $(addprefix --define ,$(BUILD_DEFINES) CLA_NETLIST) \
+	--plusarg +CASE_DIR=$(CASE_DIR) --timeout $(PNR_GATE_TIMEOUT)
+
 pnr-gates: cases
-	@$(HOST_PYTHON) tools/gate_sim.py --netlist $(PNR_RESULTS)/6_final.v \
-	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(addprefix --packages ,$(PNR_PACKAGES)) \
-	  --macros $(MACRO_F) --wrapper dv/gates/cla_top_gates.sv --tb dv/tb/cla_tb.f \
-	  --tests $(TEST_LIST) $(addprefix --test ,$(PNR_GATE_TESTS)) \
-	  $(addprefix --param ,$(TOP_PARAMS)) $(addprefix --define ,$(BUILD_DEFINES) CLA_NETLIST) \
-	  --plusarg +CASE_DIR=$(CASE_DIR) --timeout $(PNR_GATE_TIMEOUT) --out $(PNR_DIR)/gates
+	@status=0; \
+	$(HOST_PYTHON) tools/gate_sim.py --name synthesized --netlist $(SYNTH_DIR)/$(TOP).v \
+	  $(PNR_GATE_ARGS) --out $(PNR_DIR)/gates-synthesized || status=1; \
+	$(HOST_PYTHON) tools/gate_sim.py --netlist $(PNR_RESULTS)/6_final.v \
+	  $(PNR_GATE_ARGS) --out $(PNR_DIR)/gates || status=1; \
+	exit $$status
