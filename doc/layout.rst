@@ -113,8 +113,8 @@ clocks missed by 731.1 ps at 448 counter macro pins, all behind
 page "Synthesis timing").
 
 ``make pnr`` also proves the routed netlist equal to the RTL and runs
-``four_rule`` and ``random_lookup`` on it from unknown values (see
-`Equivalence`_ and `Gate-level run`_).
+``four_rule`` and ``random_lookup`` from unknown values on the synthesized
+netlist and on the routed one (see `Equivalence`_ and `Gate-level run`_).
 
 Results
 -------
@@ -248,10 +248,39 @@ as in the netlist. The cells are the platform's Verilog models, run without
 timing, and the macros are our models in ``rtl/macros``. Every register
 starts unknown.
 
-``four_rule`` and ``random_lookup`` passed on the routed netlist of the
-reduced build, with every control output known at each of 4,882 and 28,095
-clock edges, so the block leaves reset with its control outputs known. The
-two tests took 15 s together.
+Both netlists of the same build run the two tests, the synthesized one
+first, with their logs in ``build/pnr/<build>/gates-synthesized`` and
+``build/pnr/<build>/gates``. The routed run starts even when the synthesized
+one fails, and ``make pnr`` fails if either run fails or its netlist is
+missing. The synthesized netlist uses only cells of the same models and has
+no fill or tap cells, so it runs under the same wrapper as it is.
+
+On the reduced build both tests passed on both netlists, with every control
+output known at every checked edge, so the block leaves reset with its
+control outputs known:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 26
+
+   * - Netlist
+     - ``four_rule``
+     - ``random_lookup``
+   * - Synthesized
+     - 4,882 edges, 3 s
+     - 28,095 edges, 8 s
+   * - Routed
+     - 4,882 edges, 3 s
+     - 28,095 edges, 11 s
+
+To see the synthesized run fail, we tied input ``A`` of the ``NAND2`` cell
+that drives ``o_res_tvalid`` (instance ``_132024_``) to ``1'bx`` in a copy
+of the synthesized netlist and ran ``make pnr-gates`` with ``SYNTH_DIR``
+pointing at the copy. Both tests failed. The testbench reported an unknown
+result valid and no results, the wrapper counted an unknown control output
+at all 3,000,000 checked edges, and each test ran to the watchdog at
+3,000,000 cycles, about 33 minutes a test. The routed run still passed, and
+``make pnr-gates`` exited with an error.
 
 What was run
 ------------
@@ -259,6 +288,10 @@ What was run
 These were run on the reduced build, on an eight-core machine shared with
 other jobs:
 
+* ``make pnr-gates`` with the parameters of ``PNR_BUILD`` on the netlists
+  of a ``make pnr`` run of the current RTL: both netlists passed both tests
+  in 26 s of wall time, with the figures above, and the planted fault
+  failed the synthesized run.
 * ``make pnr JOBS=3`` on the current RTL with the synthesis margin, beside
   a full-size synthesis run:
   synthesis, the flow to GDS, the summary, the three proofs and the
