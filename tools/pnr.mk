@@ -47,12 +47,15 @@ pnr-synth:
 	  echo "NOTE pnr synthesis timing missed before layout, the flow goes on (reports in $(SYNTH_DIR))"; }
 
 # The flow's own make must not see our command-line variables, so it starts
-# with a clean MAKEFLAGS
+# with a clean MAKEFLAGS. It is called through FLOW_MAKE, because make runs a
+# line that names MAKE even under -n, and this one would then start a layout.
+FLOW_MAKE = $(MAKE)
+
 pnr-layout: pnr-synth
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr (FLOW_HOME is not set)"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "FAIL pnr (no $(LAYPNR))"; exit 1; }
 	@rm -rf $(PNR_FLOW) && mkdir -p $(PNR_FLOW)
-	@if env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
+	@if env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(FLOW_MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_FLOW) \
 	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	    SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v finish \
@@ -101,6 +104,6 @@ pnr-gates: cases
 	@status=0; \
 	$(HOST_PYTHON) tools/gate_sim.py --name synthesized --netlist $(SYNTH_DIR)/$(TOP).v \
 	  $(PNR_GATE_ARGS) --out $(PNR_DIR)/gates-synthesized || status=1; \
-	$(HOST_PYTHON) tools/gate_sim.py --netlist $(PNR_RESULTS)/6_final.v \
+	$(HOST_PYTHON) tools/gate_sim.py --name routed --netlist $(PNR_RESULTS)/6_final.v \
 	  $(PNR_GATE_ARGS) --out $(PNR_DIR)/gates || status=1; \
 	exit $$status
