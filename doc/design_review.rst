@@ -78,7 +78,8 @@ listed with its last result.
        afterwards, precomputed child addresses, four-cycle bucket stages.
      - ``make synth`` at the slow corner (outside CI), with the tree-level
        and bucket-stage paths reported by group on the page "Synthesis
-       timing".
+       timing", and ``make pnr`` (outside CI), which times the reduced build
+       after route at both corners.
    * - 5
      - The 32K-rule ACL-style table does not fit the default memories, and
        costs about 68 bytes per rule.
@@ -202,9 +203,14 @@ Runs outside CI
 
 The rows above name these runs, which ``.ci/run`` leaves out for their time.
 ``make release`` runs the long scrub tests and ``finding7_fifo`` on the two
-builds of row 7. ``make synth``, ``make test-full`` and ``make formal-top``
-are targets of their own and are not part of ``make release``. Every run
-below is of the RTL of this release.
+builds of row 7. ``make synth``, ``make pnr``, ``make test-full`` and ``make
+formal-top`` are targets of their own, run for a release beside ``make
+release``. Every result below is of the current RTL, except the run of
+``scrub_window_sweep`` on the 20-level build. That run was made on earlier
+RTL, before the last changes to the tree level, the bucket unit, the command
+engine and the resolver, and was not repeated on the current RTL. The
+``make release`` results are those of ``make release JOBS=4`` in the
+README's "Left out of CI" table.
 
 .. list-table::
    :header-rows: 1
@@ -213,21 +219,34 @@ below is of the RTL of this release.
    * - Run
      - Result
    * - ``make synth`` (row 4)
-     - Passed on the default build: +23.1 ps with ideal clocks and +4 ps by
-       the layout estimate, 1,358,498 cells. The three cycles of a tree
-       level have +48.3, +23.1 and +200.4 ps, and those of a bucket stage
-       +270.7, +449.7 and +171.0 ps. Builds 1 and 2 of the largest build's
-       paths pass too (+35.0 ps and +62.0 ps with ideal clocks).
+     - Passed on the default build in 392 s on eight cores of an otherwise
+       idle machine: +47.0 ps with ideal clocks and +10 ps by the layout
+       estimate, 1,357,410 cells. The three cycles of a tree level have
+       +113.8, +47.0 and +165.1 ps, and those of a bucket stage +257.9,
+       +435.2 and +114.7 ps. Builds 1 and 2 of the largest build's paths
+       pass too (+37.4 ps and +26.6 ps with ideal clocks).
+   * - ``make pnr`` (row 4)
+     - Passed on the reduced build in 384 s on eight cores. Setup slack is
+       +96.1 ps at WC and +578.3 ps at BC, hold slack +32.9 ps and +10.9 ps,
+       with 0 router DRC violations, 157,064 cells and 79 macros. All
+       148,205 nets are routed, all 1,325 ports have minimum and maximum
+       delays, none of the 38,504 endpoints is unconstrained, and neither
+       corner has a slew or capacitance violation. The synthesized netlist
+       is proved equal to the RTL and the routed netlist to the synthesized
+       one, and the planted fault is found. ``four_rule`` and
+       ``random_lookup`` pass on both netlists from X, with every control
+       output known at 4,882 and 28,095 checked edges.
    * - ``make release``, ``ecc_scrub_rate`` (row 3)
-     - Passed in 266 s: 200,000 keys on every cycle with the scrubber
+     - Passed in 79 s: 200,000 keys on every cycle with the scrubber
        running, no input stall and no result bubble.
    * - ``make release``, ``scrub_window_sweep`` (row 3)
-     - Passed in 143 s on the default build: 14 action and 11 visibility
-       races, every offset from 3 to two past the scrub's return. The same
-       test passed on the 20-level build (``make test NUM_TREES=1
+     - Passed in 41 s on the default build: 14 action and 11 visibility
+       races, every offset from 3 to two past the scrub's return, and two
+       action races with the scrub held by keys. The same test passed on
+       the 20-level build, on earlier RTL (``make test NUM_TREES=1
        NODE_STAGES=20 BUCKET_STAGES=16 TESTS=scrub_window_sweep``).
    * - ``make release``, ``ecc_scrub_part`` (row 16)
-     - Passed in 233 s: the two copies of counter pair 0x600 were corrected
+     - Passed in 113 s: the two copies of counter pair 0x600 were corrected
        after 184,630 and 1,167,475 cycles, within their bounds of 217,216
        and 1,265,792.
    * - ``make test-full`` (row 5)

@@ -907,8 +907,9 @@ that build's list: the six long scrub tests, the long soak
 long scrub test but ``ecc_scrub_pass`` has a short form in the CI list with
 the same seed and a shorter run, and ``soak_mix`` in CI is a shorter run of
 the long soak's test on another seed. None of the checks measures a target
-of the requirements. ``make synth``, ``make test-full`` and ``make
-formal-top`` are targets of their own and are not part of ``make release``.
+of the requirements. ``make synth``, ``make pnr``, ``make test-full`` and
+``make formal-top`` are targets of their own, run for a release beside
+``make release`` and not by it.
 
 ====  =======================================  ==========================================
 Part  Build                                    What runs
