@@ -727,9 +727,10 @@ reached, and when the bound above runs out. It writes the target in both
 cases, so that the data checks still run. ``+RACE_TRACE=<n>`` prints the
 first ``n`` new words of the walk that it sees.
 
-This form ran on seeds 87, 501 and 502 on each of the three builds, the
-other seeds each from a list of its own as below, with ``make test
-TEST_LIST=<list> TESTS=<name> JOBS=1`` and the build's parameters. All nine
+This form ran on seeds 87, 501 and 502 on each of the three builds, on the
+RTL before the last error-reporting fixes. Seeds 501 and 502 each ran from a
+list of its own as below, with ``make test TEST_LIST=<list> TESTS=<name>
+JOBS=1`` and the build's parameters. All nine
 passed and wrote every target within two words of the walk (``MEASURE
 scrub_race_near 4``). The later targets were written 5,247 to 5,722 cycles
 into their waits. On the default and 20-level builds the walk was seen at
@@ -747,18 +748,17 @@ Note that ``TEST_TIMEOUT`` does not bound this test: the Makefile takes a
 top-level test's wall limit from its cycle budget, 53,334 s here, and no
 run came near it.
 
-The table gives every seed run so far. "Current" is the RTL of this
-release before its change of the assertions for a reset of one cycle (see
-"Ring control, reads under the interlock and reset state"), which adds a
-condition to simulation checks and changes no logic. "Before the bank
-copy" is the RTL before the overflow bank came to compare from a corrected
-copy, which this test, with no overflow rule, does not reach through a
-lookup. "Earlier" is the RTL before the bucket unit got an access address
-per RAM, which lies on the path of a visibility scrub. The last row ran on
-the second attempt at the scrubber's pick (section "Largest builds" of the
-timing page), which did not land in this release. Seeds of the current
-RTL took 93 to 552 s each, on a machine whose load average went from 4
-to 20.
+The table gives every seed run so far, each on RTL older than the current
+one. "Before the pick" is the RTL before the scrubber got the pick that it
+has now (section "Scrubber pick" of the page "Synthesis timing") and before
+the later timing changes and error-reporting fixes. "Before the bank copy"
+is the RTL before the overflow bank came to compare from a corrected copy,
+which this test, with no overflow rule, does not reach through a lookup.
+"Earlier" is the RTL before the bucket unit got an access address per RAM,
+which lies on the path of a visibility scrub. The last row ran on an early
+form of the pick that is now in the RTL, before its prefix OR was written
+as one shared function. Seeds before the pick took 93 to 552 s each, on a
+machine whose load average went from 4 to 20.
 
 .. list-table::
    :header-rows: 1
@@ -769,11 +769,11 @@ to 20.
      - Seeds
      - Result
    * - 1 tree, 20 levels, 16 stages
-     - current
+     - before the pick
      - 366 to 400
      - 35 passed
    * - Default
-     - current
+     - before the pick
      - 311 to 350
      - 40 passed
    * - 1 tree, 20 levels, 16 stages
@@ -793,14 +793,17 @@ to 20.
      - 301 to 340
      - 40 passed
    * - 1 tree, 20 levels, 16 stages
-     - second scrubber attempt
+     - early form of the present pick
      - 401 to 450
      - 50 passed
 
-So each build has passed 50 seeds on the RTL of this release and of the
-one before it, with no failure, 35 and 40 of them on the current RTL.
+So each build passed 50 seeds with no failure on the RTL before the
+present pick, and the 20-level build passed 50 more on an early form of it.
+None of these seeds was run again on the current RTL. There the test has
+run on its own seed 87 only, in ``make release`` and in the whole lists of
+builds that the README names.
 
-Every run of the current and the bank-copy RTL wrote all four targets with
+Every run before the pick and before the bank copy wrote all four targets with
 the walk within two words of them (``MEASURE scrub_race_near 4``), started once and printed no
 simulator fault. Seed 351 ran in a list of all 50 seeds on two jobs, which
 we stopped after its run had printed its pass line, to run the two builds
@@ -811,7 +814,7 @@ Seed 223 timed out because the simulator met an internal fault three
 minutes into the run and started it again from time 0 in a much slower
 form, which printed nothing more before the time-out. Run again, the same
 seed met no fault and passed in 208 s, so the time-out comes from the
-simulator (section "Simulation" of the tools page in ``tools/``) and not
+simulator (page "Team tools", section "Simulation") and not
 from the design or the test. The simulator started the run of seed 306 of
 the earlier default rows a second time about ten minutes in, for a reason
 that its files do not show, and the second run passed.
