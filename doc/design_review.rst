@@ -219,14 +219,14 @@ README's "Left out of CI" table.
    * - Run
      - Result
    * - ``make synth`` (row 4)
-     - Passed on the default build in 392 s on eight cores of an otherwise
+     - Passed on the default build in 287 s on eight cores of an otherwise
        idle machine: +47.0 ps with ideal clocks and +10 ps by the layout
        estimate, 1,357,410 cells. The three cycles of a tree level have
        +113.8, +47.0 and +165.1 ps, and those of a bucket stage +257.9,
        +435.2 and +114.7 ps. Builds 1 and 2 of the largest build's paths
        pass too (+37.4 ps and +26.6 ps with ideal clocks).
    * - ``make pnr`` (row 4)
-     - Passed on the reduced build in 384 s on eight cores. Setup slack is
+     - Passed on the reduced build in 331 s on eight cores. Setup slack is
        +96.1 ps at WC and +578.3 ps at BC, hold slack +32.9 ps and +10.9 ps,
        with 0 router DRC violations, 157,064 cells and 79 macros. All
        148,205 nets are routed, all 1,325 ports have minimum and maximum

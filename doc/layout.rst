@@ -1,11 +1,12 @@
 Layout
 ======
 
-The full-size default build is over a million cells, far beyond what the
-layout flow takes in minutes, so we lay out a reduced build of the block on
-ASAP7. It keeps every unit and every kind of storage of the default build at
-the smallest sizes the parameters allow. The full-size design is synthesized
-and timed by ``make synth`` (see ``doc/timing.rst``).
+The requirements let a block of more than 40,000 cells be laid out at
+reduced sizes or unit by unit. The full-size default build has 1,357,410
+cells after synthesis, so we lay out a reduced build of the whole block on
+ASAP7, from one flow configuration and one set of constraints. Every unit of
+``cla_top`` is laid out in it, and none is laid out alone. The full-size
+design is synthesized and timed by ``make synth`` (page "Synthesis timing").
 
 Reduced build
 -------------
@@ -65,10 +66,10 @@ Flop registers                          overflow bank (8 entries), key profiles
 ======================================  ==============================================
 
 Synthesis gives 116,833 cells (31,279 registers) and 79 macros for this
-build. That is more than the 80,000 cells we aimed at, because the key
+build, and the layout 157,064 cells with its taps and buffers. The key
 extractor, the command engine and the register block do not shrink with the
 parameters, and the flop arrays of the first tree levels keep their fixed
-depths.
+depths, so the reduced build stays well above 40,000 cells.
 
 Flow
 ----
@@ -98,11 +99,7 @@ not stop the layout, because the layout is judged after route. A netlist that
 synthesis did not write still stops the run. On the current RTL both
 checks pass on the reduced build, +129.5 ps with ideal clocks and +15 ps by
 the layout estimate (beyond the build margin of 40 ps, page "Synthesis
-timing", section "Constraints"), so ``make pnr`` prints no synthesis miss. Before the counter
-RAMs got an address and write enable per macro row, the check with ideal
-clocks missed by 731.1 ps at 448 counter macro pins, all behind
-``read_slot_r`` of ``cla_ctr`` (see section "Counter read slot" of the
-page "Synthesis timing").
+timing", section "Build margin"), so ``make pnr`` prints no synthesis miss.
 
 ``make pnr`` also proves the routed netlist equal to the RTL and runs
 ``four_rule`` and ``random_lookup`` from unknown values on the synthesized
@@ -141,8 +138,12 @@ It fails the run when any of these checks misses:
    * - Stated clock
      - The period of ``clk`` in ``6_final.sdc`` and in the final timing
        must equal ``clock_period`` of ``syn/cla_top.sdc`` and of
-       ``syn/layout/cla_top.sdc``
+       ``syn/layout/cla_top.sdc``, and the specification's 1,667 ps
+       (``CLOCK_PERIOD_PS`` in the Makefile)
      - a mismatch
+   * - Electrical
+     - Maximum slew and capacitance violations at ``WC`` and ``BC``
+     - any violation
    * - Port delays
      - The constraints that the final timing holds are written out and read
        back. Every input except the clock and every output must have a
@@ -169,22 +170,24 @@ its registers and the rest of the cells are listed as other. A unit that
 synthesis dropped still fails the check, because its registers and macros go
 with it.
 
-The counts of maximum slew, capacitance and fanout violations at each corner
-are printed but do not fail the run. The line for the whole design counts a
-pin that violates at any corner once, and it must lie between the largest
-count of a corner and their sum, or the summary fails, so that a report that
-was read wrongly cannot pass as zero. Note that neither the ASAP7 libraries
-nor our constraints set a fanout limit, so the fanout count is always zero.
+The electrical violations are counted from the report of each corner. The
+count over the whole design, which counts a pin that violates at any corner
+once, must lie between the largest count of a corner and their sum, or the
+summary fails, so that a report that was read wrongly cannot pass as zero.
+The fanout count is printed but cannot fail, because neither the ASAP7
+libraries nor our constraints set a fanout limit.
+
+The proofs and the gate-level runs that follow the summary fail
+``make pnr`` on their own (see `Equivalence`_ and `Gate-level run`_).
 
 Results
 -------
 
-The figures are from one run of ``make pnr JOBS=2`` on the reduced build
+The figures are from ``make pnr`` on the reduced build
 (``min-t1-n4-b4-o8-d292-2048-512-2048``) and the current RTL, after
-detailed route. The clock is 1,667 ps at both corners, and the power is the
-flow's estimate with its default switching activity, not from a simulation.
-The figures of the layout checks come from the flow's final report step run
-again on a copy of the same layout (see `What was run`_).
+detailed route (see `What was run`_). The clock is 1,667 ps at both corners,
+and the power is the flow's estimate with its default switching activity,
+not from a simulation.
 
 ==================================  ===============  ===============
 Figure                              WC (SS, 100 C)   BC (FF, 25 C)
@@ -252,21 +255,10 @@ cells without the 12,848 tap cells. The units hold 32,034 cells against the
 31,279 registers of the netlist, because the router names the 755 tie cells
 that it puts at macro and register pins after their macro or register.
 
-The layout met the 1,667 ps clock at both corners at the first attempt, as
-the runs on earlier RTL did. The same RTL laid out from a netlist built
-without the synthesis margin also passed every step of ``make pnr``, with
-+240.2 ps of setup slack at WC, +33.4 ps and +12.6 ps of hold slack and
-161,203 cells. The Release 1.0 RTL, before the mends of the readback log
-location and of the corrected-error count, gave +201.0 ps of setup slack at
-WC, +26.5 ps and +9.6 ps of hold slack and 160,730 cells.
-
 Hold at the inputs needs many buffers, because the input delay of 40 ps is
 taken against the clock at the port while the clock reaches the registers
 through the clock tree. Hold repair inserted 11,067 buffers at the clock tree
-step and 6,547 more after global route. In earlier runs, the worst hold
-endpoints at the clock tree step were registers right behind the key port
-(``in_hdr_r`` of ``cla_key``), and after global route ``ready_r`` of
-``cla_gen``.
+step and 6,547 more after global route.
 
 Equivalence
 -----------
@@ -313,33 +305,18 @@ answer fails it, as it fails the two proofs, whose budget is
        ``root_r[0]`` of tree 0
      - 4 s
 
-These were also run by hand with ``tools/netlist_equiv.py``, on the netlists
-of the RTL before the overflow bank's change:
-
-* The same two proofs passed (about 90 s and 74 s). The planted fault of the
-  same kind (instance ``_111960_``, in the completion unit) was found in 40 s
-  at ``o_axi_wdata``, and one planted in a bucket stage (instance
-  ``_112850_``, behind ``best_r`` of stage 3) in 34 s, at the data input of
-  a resolver register (``pick_carry_r``).
-* The routed netlist straight against the RTL, with the stages of synthesis
-  and the synthesized netlist added to them as a last stage, was proved equal
-  in 259 s. With the planted fault in the completion unit the same job gave
-  no answer within a budget of 900 s, so ``make pnr`` does not use it.
-* The synthesized netlist against the RTL, with that planted fault, gave no
-  answer in 10 minutes and was stopped. A fault made by synthesis would
-  therefore most likely show as no answer rather than a counterexample. That
-  still fails ``make pnr``, but it does not point to the fault.
-
-In the run on the RTL before this release, the routed netlist was proved
-straight against the RTL without hints, and neither the proof nor a planted
-fault had an answer within the budget.
+We prove the routed netlist against the synthesized one, and not straight
+against the RTL, because a proof of that kind with a planted fault gave no
+answer within 900 s, so a real fault would most likely show only as no
+answer. A fault that synthesis made would show the same way in the first
+step, which still fails ``make pnr`` without pointing to it.
 
 Gate-level run
 --------------
 
 The testbench's ``cla_top`` is replaced by ``dv/gates/cla_top_gates.sv``,
-which wraps the netlist and checks at every clock edge, from the first edge
-in reset on, that each control output is known: the valid and ready signals
+which wraps the netlist and checks at every clock edge after the first one
+in reset that each control output is known: the valid and ready signals
 of every port and the interrupt. ``o_axi_wlast`` is checked only while
 ``o_axi_wvalid`` is high, because its beat counter has no reset, in the RTL
 as in the netlist. The cells are the platform's Verilog models, run without
@@ -383,57 +360,44 @@ at all 3,000,000 checked edges, and each test ran to the watchdog at
 What was run
 ------------
 
-These were run on the reduced build, on an eight-core machine shared with
-other jobs:
+Every figure of this page is of the current RTL and scripts. These were run
+on the reduced build, on an eight-core machine:
 
-* ``make pnr-gates`` with the parameters of ``PNR_BUILD`` on the netlists
-  of a ``make pnr`` run of the current RTL: both netlists passed both tests
-  in 26 s of wall time, with the figures above, and the planted fault
-  failed the synthesized run.
-* ``make pnr JOBS=3`` on the current RTL with the synthesis margin, beside
-  a full-size synthesis run:
-  synthesis, the flow to GDS, the summary, the three proofs and the
-  gate-level run passed, and ``make pnr`` exited 0 with the figures above,
-  in 7.2 minutes of wall time at a peak of 2.8 GB.
-* ``make pnr JOBS=3`` on the same RTL before the synthesis margin, beside
-  two full-size synthesis runs: every step passed (+144.9 ps with ideal
-  clocks before layout, +240.2 ps of setup slack at WC after route), in 7.7
-  minutes.
-* ``make pnr JOBS=2`` on the Release 1.0 RTL, beside three full-size
-  synthesis runs (load average 16 to 28): every step passed, with the
-  figures given above for that RTL, in about 25 minutes of wall time.
-* ``make pnr JOBS=2`` pinned to two cores, on the counter row pins before
-  the rest of the Release 1.0 RTL: every step passed, with +215.2 ps of
-  setup slack at WC and +30.6 ps and +8.2 ps of hold slack, in 20 minutes
-  of wall time, of which 2 minutes of synthesis, 16 minutes of flow,
-  2.3 minutes of proofs and 35 s of gate-level tests. The flow's steps
-  peaked at 2.6 GB.
-* ``make pnr JOBS=2`` pinned to two cores, on the RTL just before the leaf,
-  action and counter units took the low index bits explicitly: every step
-  passed with the same figures, in 26 minutes (the proof of the
-  synthesized netlist took 3.9 minutes, and the planted fault was found in
-  14 s).
-* Earlier RTL: ``make pnr JOBS=3`` on the RTL before the counter row pins
-  passed in 49 minutes (setup +176.0 ps at WC, hold +22.0 ps and +9.4 ps,
-  155,642 cells, both gate-level tests at 4,882 and 28,095 edges) after
-  printing the synthesis miss, and ``make pnr JOBS=2`` on the RTL just
-  before it gave the same figures in about 20 minutes. On the RTL before
-  the overflow bank's change ``make pnr JOBS=3`` stopped after synthesis,
-  as the make include stood then, and ``make pnr-layout -o synth`` on the
-  same netlist passed (+241.9 ps and +4.8 ps, 151,749 cells, 32 minutes of
-  flow).
-* ``make test`` with the parameters of ``PNR_BUILD`` and ``JOBS=6`` ran
-  the whole list on the reduced build, on the current RTL: all 158 tests
-  passed in 141 s of wall time, with a latency of 36 cycles and a write gap
-  of at most 70 cycles.
-* The layout checks, on the layout of a ``make pnr`` run of the current RTL
-  made before they existed (every step passed, with the figures above). The
-  flow's final report step was run again on a copy of that run's flow
-  folder with the new scripts, which took 30 s, and ``make pnr-summary``
-  then passed with the figures of the checks above. The same scripts ran on
-  copies of the layout or its reports with one fault planted in each, and
-  the summary failed on every fault but the last, which only moves the
-  electrical counts:
+* ``make synth`` and then ``make pnr`` in a clean clone, without a network:
+  both passed, ``make synth`` in 287 s and ``make pnr`` in 331 s, with the
+  figures above. The venv of the table builder took NumPy from the host.
+* ``make test`` with the parameters of ``PNR_BUILD`` and ``JOBS=6`` ran the
+  whole list on the reduced build: all 158 tests passed in 141 s of wall
+  time, with a latency of 36 cycles and a write gap of at most 70 cycles.
+  The RTL has not changed since.
+* The layout checks were shown to fail by deliberate test bugs, each applied
+  to a copy and never to the project. Four were made in a copy of
+  ``syn/layout/cla_top.sdc`` and laid out by the real flow (``make
+  pnr-layout pnr-summary`` on the netlist of the unchanged build), beside
+  an unchanged copy that passed:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 36 24 40
+
+     * - Change
+       - Figures after route
+       - Summary
+     * - ``set_output_delay -min`` line deleted
+       - slacks as unchanged
+       - fails, 548 outputs without a minimum delay and 497 unconstrained
+         endpoints
+     * - ``output_delay_max`` 1,500 ps
+       - setup -626.6 ps (WC), -263.8 ps (BC)
+       - fails on setup at both corners
+     * - ``output_delay_min`` -700 ps
+       - hold -336.6 ps (BC)
+       - fails on hold at ``BC``
+     * - ``clock_period`` 1,700 ps
+       - every slack positive
+       - fails on the clock period
+
+  The others were planted in copies of a finished layout or of its reports:
 
   .. list-table::
      :header-rows: 1
@@ -454,19 +418,17 @@ other jobs:
        - 2 missing port delays, 5,874 unconstrained endpoints
      * - A 1,700 ps clock in ``6_final.sdc``
        - clock period mismatch
-     * - ``clock_period`` of 1,600 ps in ``syn/layout/cla_top.sdc``
-       - clock period mismatch
      * - ``clock_period`` set by an expression
        - line not parsed
      * - Negative hold slack at ``BC`` in the corner report
        - hold slack at ``BC``
+     * - Two slew violations at ``WC`` in the corner report
+       - slew violations at ``WC``
      * - A design count of slew violations above the sum of the corners
        - counts do not add up
-     * - A maximum transition of 60 ps and a maximum fanout of 20 added to
-         the final constraints
-       - passes, with 175,486 and 32,045 slew violations at ``WC`` and
-         ``BC`` and 1,829 fanout violations at each
+
+* The gate-level fault of `Gate-level run`_, in a copy of the synthesized
+  netlist.
 
 Not run: a DRC or LVS check beyond the router's own, a power estimate from
-simulated activity, the layout of any other build, and a whole ``make pnr``
-with the layout checks in place.
+simulated activity, and the layout of any other build.
