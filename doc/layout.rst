@@ -88,11 +88,11 @@ for ASAP7, which runs through to GDS with the router named in
 
 The constraints in ``syn/layout/cla_top.sdc`` are those of synthesis (a
 1,667 ps clock, 40 ps and 333 ps on inputs, -20 ps and 333 ps on outputs),
-with separate minimum and maximum delays on every port. Before placement only
-the data inputs are timed, because the reset reaches every register and has
-no buffer tree yet. ``syn/layout/reset_timing.tcl`` adds the reset's delays
-at the clock tree step, and every later step reads them with the rest of the
-SDC.
+with separate minimum and maximum delays on every port. Up to the clock tree
+step only the data inputs are timed, because the reset reaches every register
+and gets its buffer tree only in placement. ``syn/layout/reset_timing.tcl``
+adds the reset's delays at the clock tree step, and every later step reads
+them with the rest of the SDC.
 
 The slack checks of ``make synth`` are printed for the reduced build but do
 not stop the layout, because the layout is judged after route. A netlist that
