@@ -872,24 +872,24 @@ the first run of a testbench gets ``BUILD_TIMEOUT`` more for the compile.
 
 The table gives the time of each step in one run of ``taskset -c 0,1 bash
 .ci/run`` on a clean clone of the current form, with CI=true and an empty
-HOME, on an eight-core machine whose other six cores ran ``make release
-JOBS=4`` and other simulations, all pinned off cores 0 and 1. The run took
-1,914 s and passed all 450 checks. The steps took 3,760 s of processor time.
+HOME, on an eight-core machine of 2.0 GHz cores whose other six cores were
+idle. The run took 3,455 s and passed all 450 checks. The steps took 6,679 s
+of processor time.
 
 ====================  =================================================  ==========  ==========
 Step                  Command                                            Wall time   Processor
 ====================  =================================================  ==========  ==========
-``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      1,122 s     1,113 s
-``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      1,026 s     1,026 s
-``lint``              ``make lint LINT_JOBS=1``                          529 s       519 s
-``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       254 s       254 s
-``formal``            ``make formal``                                    243 s       246 s
-``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         198 s       196 s
-``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      170 s       169 s
-``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 105 s       103 s
-``corner_min``        ``make test PROFILE=min ...``                      86 s        85 s
-``elab`` (three)      ``make elab`` on three builds                      12 s        9 s
-``venv``, ``cases``   ``make venv cases`` on five builds                 18 s        21 s
+``test_part1``        ``make test TEST_PART=1/2 SKIP="$(CI_LONG)"``      2,146 s     2,137 s
+``test_part2``        ``make test TEST_PART=2/2 SKIP="$(CI_LONG)"``      1,975 s     1,976 s
+``lint``              ``make lint LINT_JOBS=1``                          689 s       677 s
+``test_deep``         ``make test NUM_TREES=1 NODE_STAGES=20 ...``       399 s       404 s
+``formal``            ``make formal``                                    399 s       413 s
+``corner_wide_deep``  ``make test PROFILE=ipv6 NUM_TREES=8 ...``         378 s       382 s
+``corner_t8``         ``make test NUM_TREES=8 OVF_ENTRIES=512 ...``      269 s       278 s
+``mutants``           ``make mutants MUTANT_PER_UNIT=2``                 203 s       191 s
+``corner_min``        ``make test PROFILE=min ...``                      135 s       135 s
+``elab`` (three)      ``make elab`` on three builds                      14 s        12 s
+``venv``, ``cases``   ``make venv cases`` on five builds                 34 s        46 s
 ====================  =================================================  ==========  ==========
 
 ``dv/tests/durations.txt`` holds the test times of an earlier two-core run
